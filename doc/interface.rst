@@ -201,9 +201,10 @@ A redirect with winner w in cycle t has these effects:
   still given; the front end drops it.
 
 No bubble is added. In a redirect cycle ``pn_req_ready_p0`` is also high when
-the ring, after the rollback, has room for two branches, whatever its registered
-part says, so a corrected block offered in the redirect cycle is always accepted
-in that cycle unless the block is in reset or the clear sweep.
+the winner's age (its distance from the oldest live branch, 0 for the oldest) is
+at most RING - 3, whatever its registered part says. The rollback then leaves room
+for the corrected block, so a corrected block offered in the redirect cycle is
+accepted in that cycle.
 
 Flush
 -----
@@ -330,8 +331,8 @@ Where two requests meet on one resource in one cycle, the outcome is:
 * A commit and a training op on one update queue entry: no interaction, because
   an entry is freed only after all its ops took effect.
 * An APB write and a counter event in one cycle: the write wins.
-* A redirect whose rollback frees the ring while ready's register is low: ready
-  is high in that cycle (see Recovery).
+* A redirect whose winner's age is at most RING - 3 while ready's register is
+  low: ready is high in that cycle (see Recovery).
 
 Protocol errors
 ---------------

@@ -144,8 +144,8 @@ pn_rcv_redirect             1      trk     a redirect wins this cycle (no flush)
 pn_rcv_redirect_tag         TAG_W  trk     the winner w
 pn_rcv_redirect_keep        1      trk     restore the state after w with d kept
                                            (squash-after), else flipped
-pn_rcv_room                 1      req     redirect this cycle and the ring holds
-                                           two branches after the rollback
+pn_rcv_room                 1      req     redirect this cycle and the winner's age
+                                           is at most RING - 3
 pn_rcv_flush                1      trk     flush this cycle (empty the ring after
                                            this cycle's commits)
 pn_rcv_kill_p1              1      req,    kill the block in P1 this cycle
@@ -161,8 +161,7 @@ Training (pn_trn):
 =========================  ===========  ======  ==========================================
 signal                     width        to      meaning
 =========================  ===========  ======  ==========================================
-pn_trn_cmt_fire_t0         2            trk,    commit slots accepted this cycle
-                                        rcv
+pn_trn_cmt_fire_t0         2            trk     commit slots accepted this cycle
 pn_trn_r_next              SR_W         sum     R after this cycle's T1 commits
 pn_trn_g_next              H            sum     G after this cycle's T1 commits
 pn_trn_r_q                 SR_W         (obs)   R register
