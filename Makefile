@@ -1,0 +1,105 @@
+include tools/tools.mk
+
+SHELL := /bin/bash
+.DEFAULT_GOAL := ci
+
+RTL_F := rtl/pn_bpu.f
+MODELS := $(sort $(wildcard dv/models/*.v))
+SMALL := H=3 LOG2N=3 RING_W=3 UQ_W=2
+TEST_TIMEOUT ?= 600
+
+TESTS :=
+-include $(sort $(wildcard dv/mk/*.mk))
+
+.PHONY: ci lint test elab synth mutants clean FORCE
+
+ci: lint test elab
+
+# LINT
+LINT_BUILDS := full full_asap7 small
+full_DEFS :=
+full_PARAMS :=
+full_asap7_DEFS := PN_ASAP7
+full_asap7_PARAMS :=
+small_DEFS :=
+small_PARAMS := $(SMALL)
+
+lint_files = $(if $($(1)_DEFS),$(MODELS)) -f $(RTL_F)
+VERILATOR_LINT = verilator --lint-only -Wall --top-module pn_bpu
+SLANG = slang --quiet --top pn_bpu
+
+build/lint/verilator_%.log: FORCE | build/lint
+	$(VERILATOR_LINT) $(addprefix -D,$($*_DEFS)) $(addprefix -G,$($*_PARAMS)) \
+	  $(call lint_files,$*) > $@ 2>&1 || { cat $@; exit 1; }
+
+build/lint/slang_%.log: FORCE | build/lint
+	$(SLANG) $(addprefix -D ,$($*_DEFS)) $(addprefix -G ,$($*_PARAMS)) \
+	  $(call lint_files,$*) > $@ 2>&1 || { cat $@; exit 1; }
+
+lint: $(foreach b,$(LINT_BUILDS),build/lint/verilator_$(b).log build/lint/slang_$(b).log)
+	@echo "lint clean: $(LINT_BUILDS)"
+
+# ELABORATION
+build/elab/pn_bpu.log: FORCE | build/elab
+	$(ELAB) -f $(RTL_F) > $@ 2>&1 || { cat $@; exit 1; }
+
+build/elab/pn_bpu_asap7.log: FORCE | build/elab
+	$(ELAB) -D PN_ASAP7 $(foreach m,$(MODELS),$(ELAB_MODELS) $(m)) -f $(RTL_F) > $@ 2>&1 || { cat $@; exit 1; }
+
+elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
+	@echo "elab clean"
+
+# SYNTHESIS
+synth: | build/synth
+	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc build/synth 2>&1 | tee build/synth/synth.log; \
+	  exit $${PIPESTATUS[0]}
+
+# TESTS
+# A test passes when its command exits 0 and its log holds a line starting
+# "TEST PASSED:". Every test gets a wall-clock limit (<name>_TIMEOUT or
+# TEST_TIMEOUT seconds).
+build/test/%.status: FORCE | build/test
+	$(file >build/test/$*.sh,$($*_CMD))
+	@rm -f build/test/$*.log $@; \
+	$(if $(strip $($*_CMD)),timeout -k 10 $(or $($*_TIMEOUT),$(TEST_TIMEOUT)) \
+	  bash -o pipefail build/test/$*.sh > build/test/$*.log 2>&1, \
+	  echo "no command for $*" > build/test/$*.log; false); rc=$$?; \
+	if [ $$rc -eq 0 ] && grep -q '^TEST PASSED:' build/test/$*.log; then \
+	  result=PASS; \
+	elif [ $$rc -eq 124 ] || [ $$rc -eq 137 ]; then \
+	  result=TIMEOUT; \
+	else \
+	  result=FAIL; \
+	fi; \
+	echo "$$result $$rc" > $@; \
+	printf '%-8s %s%s\n' "$$result" "$*" "$(if $($*_KNOWN_FAIL), (known: $($*_KNOWN_FAIL)))"
+
+test: $(foreach t,$(TESTS),build/test/$(t).status)
+	@pass=0; fail=0; known=0; \
+	for t in $(TESTS); do \
+	  r=$$(cut -d' ' -f1 build/test/$$t.status 2>/dev/null); \
+	  [ -f build/test/$$t.log ] || r=MISSING; \
+	  if [ "$$r" = PASS ]; then pass=$$((pass + 1)); continue; fi; \
+	  case " $(KNOWN_FAILS) " in \
+	    *" $$t "*) known=$$((known + 1)); echo "known failing: $$t ($$r)";; \
+	    *) fail=$$((fail + 1)); echo "failed: $$t ($$r, see build/test/$$t.log)";; \
+	  esac; \
+	done; \
+	if [ -z "$(strip $(TESTS))" ]; then echo "no tests defined"; fail=$$((fail + 1)); fi; \
+	echo "$$pass passed, $$fail failed"; \
+	[ $$known -eq 0 ] || echo "$$known known failing"; \
+	[ $$fail -eq 0 ]
+
+KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
+
+# MUTANTS
+mutants: | build/mutants
+	dv/mutants/run.sh
+
+build/lint build/elab build/synth build/test build/mutants:
+	@mkdir -p $@
+
+clean:
+	rm -rf build
+
+FORCE:
