@@ -1,0 +1,352 @@
+// Commit pipeline, committed state and update queue.
+
+module pn_trn #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4
+) (
+    clk,
+    rst_n,
+    pn_cmt_valid,
+    pn_cmt_ready,
+    pn_cmt_tag,
+    pn_cmt_taken,
+    pn_wgt_sweep,
+    pn_csr_enable,
+    pn_csr_theta,
+    pn_trn_cmt_fire_t0,
+    pn_trk_cmt_row_t1,
+    pn_trk_cmt_y_t1,
+    pn_trk_cmt_dir_t1,
+    pn_trk_cmt_pwgt_t1,
+    pn_trn_r_next,
+    pn_trn_g_next,
+    pn_trn_r_q,
+    pn_trn_g_q,
+    pn_trn_op_valid,
+    pn_trn_op_row,
+    pn_trn_op_inc,
+    pn_trn_op_entry,
+    pn_wgt_op_take,
+    pn_wgt_op_done,
+    pn_trn_uq_level,
+    pn_trn_ev_cmt,
+    pn_trn_ev_misp,
+    pn_trn_ev_stall
+);
+
+  // verilator lint_off UNUSEDPARAM
+  // The shared include also sizes the other units.
+  `include "pn_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer PATH_W = H * LOG2N;
+  localparam integer UQP_W = UQ_W + 1;  // queue pointer with wrap bit
+  localparam integer CNT_W = UQ_W + 2;
+  localparam integer UQ_OPS_W = BANKS * OP_W;
+  localparam [CNT_W-1:0] UQ_ROOM = {2'b01, {UQ_W{1'b0}}};
+
+  input wire clk;
+  input wire rst_n;
+
+  // COMMIT PORT
+  input wire [1:0] pn_cmt_valid;
+  output wire pn_cmt_ready;
+  // verilator lint_off UNUSEDSIGNAL
+  // The tag is read by the bound checker only, the ring head gives the entry.
+  input wire [2*TAG_W-1:0] pn_cmt_tag;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [1:0] pn_cmt_taken;
+  input wire pn_wgt_sweep;
+  input wire pn_csr_enable;
+  input wire [THETA_W-1:0] pn_csr_theta;
+  output wire [1:0] pn_trn_cmt_fire_t0;
+
+  // RING DATA
+  input wire [2*LOG2N-1:0] pn_trk_cmt_row_t1;
+  input wire [2*SUM_W-1:0] pn_trk_cmt_y_t1;
+  input wire [1:0] pn_trk_cmt_dir_t1;
+  input wire [2*PWGT_W-1:0] pn_trk_cmt_pwgt_t1;
+
+  // COMMITTED STATE
+  output wire [SR_W-1:0] pn_trn_r_next;
+  output wire [H-1:0] pn_trn_g_next;
+  output wire [SR_W-1:0] pn_trn_r_q;
+  output wire [H-1:0] pn_trn_g_q;
+
+  // OP STREAMS
+  output wire [2*BANKS-1:0] pn_trn_op_valid;
+  output wire [2*BANKS*LOG2N-1:0] pn_trn_op_row;
+  output wire [2*BANKS-1:0] pn_trn_op_inc;
+  output wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input wire [2*BANKS-1:0] pn_wgt_op_take;
+  input wire [BANKS*UQ-1:0] pn_wgt_op_done;
+
+  // EVENTS
+  output wire [UQ_W:0] pn_trn_uq_level;
+  output wire [1:0] pn_trn_ev_cmt;
+  output wire [1:0] pn_trn_ev_misp;
+  output wire pn_trn_ev_stall;
+
+  genvar s;
+  genvar j;
+  genvar k;
+  integer lane;
+
+  // T0
+  reg pn_trn_ready_q;
+  reg [1:0] pn_trn_valid_t1;
+  reg [1:0] pn_trn_taken_t1;
+
+  assign pn_trn_cmt_fire_t0[0] = pn_cmt_valid[0] & pn_trn_ready_q;
+  assign pn_trn_cmt_fire_t0[1] = pn_cmt_valid[1] & pn_cmt_valid[0] & pn_trn_ready_q;
+  assign pn_cmt_ready = pn_trn_ready_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_trn_valid_t1 <= 2'b00;
+      pn_trn_taken_t1 <= 2'b00;
+    end else begin
+      pn_trn_valid_t1 <= pn_trn_cmt_fire_t0;
+      pn_trn_taken_t1 <= pn_cmt_taken & pn_trn_cmt_fire_t0;
+    end
+  end
+
+  // TRAINING DECISION
+  wire [1:0] pn_trn_train_t1;
+  wire [1:0] pn_trn_misp_t1;
+
+  generate
+    for (s = 0; s < 2; s = s + 1) begin : g_decide
+      wire [SUM_W-1:0] pn_trn_y_t1 = pn_trk_cmt_y_t1[s*SUM_W+:SUM_W];
+      wire [SUM_W-1:0] pn_trn_magnitude_t1 = pn_trn_y_t1[SUM_W-1] ? ~pn_trn_y_t1 + 1'b1 : pn_trn_y_t1;
+      wire pn_trn_wrong_t1 = pn_trn_taken_t1[s] ^ pn_trk_cmt_dir_t1[s];
+      wire pn_trn_weak_t1 = pn_trn_magnitude_t1 <= {1'b0, pn_csr_theta};
+
+      assign pn_trn_misp_t1[s] = pn_trn_valid_t1[s] & pn_trn_wrong_t1;
+      assign pn_trn_train_t1[s] = pn_trn_valid_t1[s] & pn_csr_enable & (pn_trn_wrong_t1 | pn_trn_weak_t1);
+    end
+  endgenerate
+
+  // PATH AND HISTORY
+  reg [PATH_W-1:0] pn_trn_path_q;
+  reg [H-1:0] pn_trn_hist_q;
+  wire [LOG2N-1:0] pn_trn_row0_t1 = pn_trk_cmt_row_t1[0+:LOG2N];
+  wire [LOG2N-1:0] pn_trn_row1_t1 = pn_trk_cmt_row_t1[LOG2N+:LOG2N];
+
+  // state seen by slot 0, by slot 1, and after both
+  wire [PATH_W-1:0] pn_trn_path1_t1 = {pn_trn_path_q[PATH_W-LOG2N-1:0], pn_trn_row0_t1};
+  wire [PATH_W-1:0] pn_trn_path2_t1 = {pn_trn_path1_t1[PATH_W-LOG2N-1:0], pn_trn_row1_t1};
+  wire [H-1:0] pn_trn_hist1_t1 = {pn_trn_hist_q[H-2:0], pn_trn_taken_t1[0]};
+  wire [H-1:0] pn_trn_hist2_t1 = {pn_trn_hist1_t1[H-2:0], pn_trn_taken_t1[1]};
+
+  wire [PATH_W-1:0] pn_trn_path_next = pn_trn_valid_t1[1] ? pn_trn_path2_t1 :
+                                       pn_trn_valid_t1[0] ? pn_trn_path1_t1 : pn_trn_path_q;
+  assign pn_trn_g_next = pn_trn_valid_t1[1] ? pn_trn_hist2_t1 :
+                         pn_trn_valid_t1[0] ? pn_trn_hist1_t1 : pn_trn_hist_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_trn_path_q <= {PATH_W{1'b0}};
+      pn_trn_hist_q <= {H{1'b0}};
+    end else begin
+      pn_trn_path_q <= pn_trn_path_next;
+      pn_trn_hist_q <= pn_trn_g_next;
+    end
+  end
+
+  assign pn_trn_g_q = pn_trn_hist_q;
+
+  // UPDATE OPS
+  wire [UQ_OPS_W-1:0] pn_trn_ops0_t1;
+  wire [UQ_OPS_W-1:0] pn_trn_ops1_t1;
+
+  assign pn_trn_ops0_t1[0+:OP_W] = {pn_trn_row0_t1, pn_trn_taken_t1[0]};
+  assign pn_trn_ops1_t1[0+:OP_W] = {pn_trn_row1_t1, pn_trn_taken_t1[1]};
+
+  generate
+    for (j = 1; j < BANKS; j = j + 1) begin : g_ops
+      assign pn_trn_ops0_t1[j*OP_W+:OP_W] = {
+        pn_trn_path_q[(j-1)*LOG2N+:LOG2N], pn_trn_hist_q[j-1] ~^ pn_trn_taken_t1[0]
+      };
+      assign pn_trn_ops1_t1[j*OP_W+:OP_W] = {
+        pn_trn_path1_t1[(j-1)*LOG2N+:LOG2N], pn_trn_hist1_t1[j-1] ~^ pn_trn_taken_t1[1]
+      };
+    end
+  endgenerate
+
+  // R ADVANCE
+  reg  [SR_W-1:0] pn_trn_sr_q;
+  wire [SR_W-1:0] pn_trn_term0_t1;
+  wire [SR_W-1:0] pn_trn_term1_t1;
+  wire [SR_W-1:0] pn_trn_sr1_t1;
+  wire [SR_W-1:0] pn_trn_sr2_t1;
+
+  // Element k-1 of these vectors is R[k]; the weight of bank H-k+1 feeds it.
+  generate
+    for (k = 1; k <= H; k = k + 1) begin : g_terms
+      wire [WGT_W-1:0] pn_trn_weight0_t1 = pn_trk_cmt_pwgt_t1[(H-k)*WGT_W+:WGT_W];
+      wire [WGT_W-1:0] pn_trn_weight1_t1 = pn_trk_cmt_pwgt_t1[PWGT_W+(H-k)*WGT_W+:WGT_W];
+
+      // ones' complement negation when not taken
+      assign pn_trn_term0_t1[(k-1)*SUM_W+:SUM_W] =
+          {{(SUM_W - WGT_W) {pn_trn_weight0_t1[WGT_W-1]}}, pn_trn_weight0_t1} ^ {SUM_W{~pn_trn_taken_t1[0]}};
+      assign pn_trn_term1_t1[(k-1)*SUM_W+:SUM_W] =
+          {{(SUM_W - WGT_W) {pn_trn_weight1_t1[WGT_W-1]}}, pn_trn_weight1_t1} ^ {SUM_W{~pn_trn_taken_t1[1]}};
+    end
+
+    assign pn_trn_sr1_t1[0+:SUM_W] = pn_trn_term0_t1[0+:SUM_W];
+    assign pn_trn_sr2_t1[0+:SUM_W] = pn_trn_term1_t1[0+:SUM_W];
+    assign pn_trn_sr2_t1[SUM_W+:SUM_W] = pn_trn_term0_t1[0+:SUM_W] + pn_trn_term1_t1[SUM_W+:SUM_W];
+
+    for (k = 2; k <= H; k = k + 1) begin : g_sums
+      assign pn_trn_sr1_t1[(k-1)*SUM_W+:SUM_W] =
+          pn_trn_sr_q[(k-2)*SUM_W+:SUM_W] + pn_trn_term0_t1[(k-1)*SUM_W+:SUM_W];
+    end
+
+    // Both commits in one three-operand add to keep one carry chain.
+    for (k = 3; k <= H; k = k + 1) begin : g_sums2
+      assign pn_trn_sr2_t1[(k-1)*SUM_W+:SUM_W] =
+          pn_trn_sr_q[(k-3)*SUM_W+:SUM_W] + pn_trn_term0_t1[(k-2)*SUM_W+:SUM_W] +
+          pn_trn_term1_t1[(k-1)*SUM_W+:SUM_W];
+    end
+  endgenerate
+
+  assign pn_trn_r_next = pn_trn_valid_t1[1] ? pn_trn_sr2_t1 :
+                         pn_trn_valid_t1[0] ? pn_trn_sr1_t1 : pn_trn_sr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_trn_sr_q <= {SR_W{1'b0}};
+    end else begin
+      pn_trn_sr_q <= pn_trn_r_next;
+    end
+  end
+
+  assign pn_trn_r_q = pn_trn_sr_q;
+
+  // QUEUE PUSH
+  reg [OP_W-1:0] pn_trn_uq_q[0:BANKS-1][0:UQ-1];
+  reg [UQP_W-1:0] pn_trn_wr_q;
+  reg [UQP_W-1:0] pn_trn_free_q;
+
+  // the older training commit goes first
+  wire pn_trn_push_a_t1 = pn_trn_train_t1[0] | pn_trn_train_t1[1];
+  wire pn_trn_push_b_t1 = pn_trn_train_t1[0] & pn_trn_train_t1[1];
+  wire [UQ_OPS_W-1:0] pn_trn_ops_a_t1 = pn_trn_train_t1[0] ? pn_trn_ops0_t1 : pn_trn_ops1_t1;
+  wire [UQ_W-1:0] pn_trn_wr_b_t1 = pn_trn_wr_q[UQ_W-1:0] + 1'b1;
+  wire [UQP_W-1:0] pn_trn_wr_next =
+      pn_trn_wr_q + {{(UQP_W - 1) {1'b0}}, pn_trn_push_a_t1} +
+      {{(UQP_W - 1) {1'b0}}, pn_trn_push_b_t1};
+
+  always @(posedge clk) begin
+    for (lane = 0; lane < BANKS; lane = lane + 1) begin
+      if (pn_trn_push_a_t1) begin
+        pn_trn_uq_q[lane][pn_trn_wr_q[UQ_W-1:0]] <= pn_trn_ops_a_t1[lane*OP_W+:OP_W];
+      end
+      if (pn_trn_push_b_t1) begin
+        pn_trn_uq_q[lane][pn_trn_wr_b_t1] <= pn_trn_ops1_t1[lane*OP_W+:OP_W];
+      end
+    end
+  end
+
+  // OP STREAMS
+  reg [UQP_W-1:0] pn_trn_rd_q[0:BANKS-1];
+
+  generate
+    for (j = 0; j < BANKS; j = j + 1) begin : g_lane
+      wire [UQP_W-1:0] pn_trn_rd0_q = pn_trn_rd_q[j];
+      wire [ UQ_W-1:0] pn_trn_rd1_q = pn_trn_rd0_q[UQ_W-1:0] + 1'b1;
+      wire [UQP_W-1:0] pn_trn_pending_q = pn_trn_wr_q - pn_trn_rd0_q;
+      wire [ OP_W-1:0] pn_trn_op0_q = pn_trn_uq_q[j][pn_trn_rd0_q[UQ_W-1:0]];
+      wire [ OP_W-1:0] pn_trn_op1_q = pn_trn_uq_q[j][pn_trn_rd1_q];
+
+      assign pn_trn_op_valid[2*j] = pn_trn_pending_q != {UQP_W{1'b0}};
+      assign pn_trn_op_valid[2*j+1] = pn_trn_pending_q > {{(UQP_W - 1) {1'b0}}, 1'b1};
+      assign pn_trn_op_row[(2*j)*LOG2N+:LOG2N] = pn_trn_op0_q[OP_W-1:1];
+      assign pn_trn_op_row[(2*j+1)*LOG2N+:LOG2N] = pn_trn_op1_q[OP_W-1:1];
+      assign pn_trn_op_inc[2*j] = pn_trn_op0_q[0];
+      assign pn_trn_op_inc[2*j+1] = pn_trn_op1_q[0];
+      assign pn_trn_op_entry[(2*j)*UQ_W+:UQ_W] = pn_trn_rd0_q[UQ_W-1:0];
+      assign pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W] = pn_trn_rd1_q;
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (lane = 0; lane < BANKS; lane = lane + 1) begin
+        pn_trn_rd_q[lane] <= {UQP_W{1'b0}};
+      end
+    end else begin
+      for (lane = 0; lane < BANKS; lane = lane + 1) begin
+        pn_trn_rd_q[lane] <= pn_trn_rd_q[lane] + {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*lane]} +
+            {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*lane+1]};
+      end
+    end
+  end
+
+  // FREEING
+  reg  [BANKS*UQ-1:0] pn_trn_done_q;
+  wire [      UQ-1:0] pn_trn_complete_q;
+
+  generate
+    for (k = 0; k < UQ; k = k + 1) begin : g_complete
+      wire [BANKS-1:0] pn_trn_lanes_done_q;
+      for (j = 0; j < BANKS; j = j + 1) begin : g_bit
+        assign pn_trn_lanes_done_q[j] = pn_trn_done_q[j*UQ+k];
+      end
+      assign pn_trn_complete_q[k] = &pn_trn_lanes_done_q;
+    end
+  endgenerate
+
+  // Only registered done bits count, so an entry is freed the cycle after its last report.
+  wire [UQP_W-1:0] pn_trn_level_q = pn_trn_wr_q - pn_trn_free_q;
+  wire [UQ_W-1:0] pn_trn_free_b_q = pn_trn_free_q[UQ_W-1:0] + 1'b1;
+  wire pn_trn_free_a_q = (pn_trn_level_q != {UQP_W{1'b0}}) &
+                         pn_trn_complete_q[pn_trn_free_q[UQ_W-1:0]];
+  wire pn_trn_free_two_q = pn_trn_free_a_q &
+                           (pn_trn_level_q > {{(UQP_W - 1) {1'b0}}, 1'b1}) &
+                           pn_trn_complete_q[pn_trn_free_b_q];
+  wire [UQ-1:0] pn_trn_free_mask_q =
+      ({{(UQ - 1) {1'b0}}, pn_trn_free_a_q} << pn_trn_free_q[UQ_W-1:0]) |
+      ({{(UQ - 1) {1'b0}}, pn_trn_free_two_q} << pn_trn_free_b_q);
+  wire [UQP_W-1:0] pn_trn_free_next =
+      pn_trn_free_q + {{(UQP_W - 1) {1'b0}}, pn_trn_free_a_q} +
+      {{(UQP_W - 1) {1'b0}}, pn_trn_free_two_q};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_trn_done_q <= {(BANKS * UQ) {1'b0}};
+      pn_trn_wr_q   <= {UQP_W{1'b0}};
+      pn_trn_free_q <= {UQP_W{1'b0}};
+    end else begin
+      pn_trn_done_q <= (pn_trn_done_q | pn_wgt_op_done) & ~{BANKS{pn_trn_free_mask_q}};
+      pn_trn_wr_q   <= pn_trn_wr_next;
+      pn_trn_free_q <= pn_trn_free_next;
+    end
+  end
+
+  assign pn_trn_uq_level = pn_trn_level_q;
+
+  // CREDITS
+  // Free entries after this edge, less the commits that will then sit in T1.
+  wire [CNT_W-1:0] pn_trn_room_next = UQ_ROOM - {1'b0, pn_trn_wr_next - pn_trn_free_next};
+  wire [CNT_W-1:0] pn_trn_need_t0 =
+      {{(CNT_W - 2) {1'b0}}, 2'd2} + {{(CNT_W - 1) {1'b0}}, pn_trn_cmt_fire_t0[0]} +
+      {{(CNT_W - 1) {1'b0}}, pn_trn_cmt_fire_t0[1]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pn_trn_ready_q <= 1'b0;
+    end else begin
+      pn_trn_ready_q <= ~pn_wgt_sweep & (pn_trn_room_next >= pn_trn_need_t0);
+    end
+  end
+
+  // EVENTS
+  assign pn_trn_ev_cmt   = {1'b0, pn_trn_cmt_fire_t0[0]} + {1'b0, pn_trn_cmt_fire_t0[1]};
+  assign pn_trn_ev_misp  = {1'b0, pn_trn_misp_t1[0]} + {1'b0, pn_trn_misp_t1[1]};
+  assign pn_trn_ev_stall = pn_cmt_valid[0] & ~pn_trn_ready_q;
+
+endmodule
