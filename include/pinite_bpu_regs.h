@@ -1,0 +1,45 @@
+#ifndef PINITE_BPU_REGS_H
+#define PINITE_BPU_REGS_H
+
+/* Offsets */
+#define PN_REG_CTRL   0x000u
+#define PN_REG_THETA  0x004u
+#define PN_REG_STATUS 0x008u
+#define PN_REG_CONFIG 0x00Cu
+#define PN_REG_NPRED  0x010u
+#define PN_REG_NCMT   0x014u
+#define PN_REG_NMISP  0x018u
+#define PN_REG_NSTALL 0x01Cu
+
+/* CTRL */
+#define PN_CTRL_ENABLE_SHIFT 0
+#define PN_CTRL_ENABLE_MASK  0x00000001u
+#define PN_CTRL_RESET        0x00000001u
+
+/* THETA */
+#define PN_THETA_THETA_SHIFT 0
+#define PN_THETA_THETA_MASK  0x00001FFFu
+#define PN_THETA_RESET       73u
+
+/* STATUS, read only */
+#define PN_STATUS_SWEEP_BUSY_SHIFT 0
+#define PN_STATUS_SWEEP_BUSY_MASK  0x00000001u
+#define PN_STATUS_UQ_LEVEL_SHIFT   8
+#define PN_STATUS_UQ_LEVEL_MASK    0x00001F00u
+#define PN_STATUS_RESET            0x00000001u
+
+/* CONFIG, read only */
+#define PN_CONFIG_H_SHIFT      0
+#define PN_CONFIG_H_MASK       0x000000FFu
+#define PN_CONFIG_LOG2N_SHIFT  8
+#define PN_CONFIG_LOG2N_MASK   0x0000FF00u
+#define PN_CONFIG_RING_W_SHIFT 16
+#define PN_CONFIG_RING_W_MASK  0x00FF0000u
+#define PN_CONFIG_UQ_W_SHIFT   24
+#define PN_CONFIG_UQ_W_MASK    0xFF000000u
+#define PN_CONFIG_RESET        0x04060A1Fu
+
+/* Counters: any write clears, wrap at 2^32 */
+#define PN_COUNTER_RESET 0x00000000u
+
+#endif
