@@ -1,0 +1,28 @@
+// Simulation model of the 32x46 register-file macro for gate-level runs.
+
+module fakeregfile_32x46 (
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire        wen_in,
+    input  wire [ 4:0] raddr_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    output reg  [45:0] rdata_out
+);
+
+  reg [45:0] mem[0:31];
+
+  always @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+  // A read of the word written at the same edge returns X, so that a
+  // simulation shows any dependence on the macro's collision behavior.
+  always @(posedge rclk) begin
+    if (ren_in && wen_in && (raddr_in == waddr_in)) rdata_out <= {46{1'bx}};
+    else if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+endmodule
