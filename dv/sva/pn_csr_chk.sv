@@ -1,0 +1,83 @@
+module pn_csr_chk #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4
+) (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        pn_apb_psel,
+    input logic        pn_apb_penable,
+    input logic        pn_apb_pwrite,
+    input logic [11:0] pn_apb_paddr,
+    input logic [31:0] pn_apb_pwdata,
+    input logic [31:0] pn_apb_prdata,
+    input logic        pn_apb_pready,
+    input logic        pn_apb_pslverr
+);
+
+  // MASTER SIDE
+  a_enable_with_select :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pn_apb_penable |-> pn_apb_psel);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pn_apb_psel && !pn_apb_penable |=> pn_apb_psel && pn_apb_penable);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pn_apb_psel && !(pn_apb_penable && pn_apb_pready)
+      |=> $stable(
+      {pn_apb_paddr, pn_apb_pwrite}
+  ) && (!pn_apb_pwrite || $stable(
+      pn_apb_pwdata
+  )));
+
+  // SLAVE SIDE
+  a_ready_outside_reset :
+  assert property (@(posedge clk) rst_n === 1'b1 |-> pn_apb_pready);
+
+  a_ready_low_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !pn_apb_pready);
+
+  // The flops take their reset at the first edge when reset is low from the start.
+  a_zero_in_reset :
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pn_apb_pslverr && pn_apb_prdata == '0);
+
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pn_apb_pslverr |-> pn_apb_psel && pn_apb_penable);
+
+  a_error_reads_zero :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pn_apb_psel && pn_apb_penable && pn_apb_pslverr |-> pn_apb_prdata == '0);
+
+  a_outputs_known :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !$isunknown(
+      {pn_apb_prdata, pn_apb_pready, pn_apb_pslverr}
+  ));
+
+  c_read_error :
+  cover property (@(posedge clk) pn_apb_psel && pn_apb_penable && !pn_apb_pwrite && pn_apb_pslverr);
+  c_back_to_back :
+  cover property (@(posedge clk) pn_apb_psel && pn_apb_penable ##1 pn_apb_psel && !pn_apb_penable);
+
+endmodule
+
+bind pn_csr pn_csr_chk #(
+    .H(H),
+    .LOG2N(LOG2N),
+    .RING_W(RING_W),
+    .UQ_W(UQ_W)
+) u_pn_csr_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pn_apb_psel(pn_apb_psel),
+    .pn_apb_penable(pn_apb_penable),
+    .pn_apb_pwrite(pn_apb_pwrite),
+    .pn_apb_paddr(pn_apb_paddr),
+    .pn_apb_pwdata(pn_apb_pwdata),
+    .pn_apb_prdata(pn_apb_prdata),
+    .pn_apb_pready(pn_apb_pready),
+    .pn_apb_pslverr(pn_apb_pslverr)
+);

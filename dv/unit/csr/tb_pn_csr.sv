@@ -1,0 +1,430 @@
+`timescale 1ns / 1ps
+
+interface pn_apb_if (
+    input logic clk
+);
+  logic        psel;
+  logic        penable;
+  logic        pwrite;
+  logic [11:0] paddr;
+  logic [31:0] pwdata;
+  logic [31:0] prdata;
+  logic        pready;
+  logic        pslverr;
+endinterface
+
+// APB MASTER
+// Everything is driven and sampled on the falling edge, away from the
+// edge at which the slave samples.
+class pn_apb_driver;
+  virtual pn_apb_if vif;
+  int unsigned wait_limit = 8;
+
+  function new(virtual pn_apb_if vif);
+    this.vif = vif;
+  endfunction
+
+  task idle();
+    vif.psel    = 1'b0;
+    vif.penable = 1'b0;
+    vif.pwrite  = 1'b0;
+    vif.paddr   = 12'h000;
+    vif.pwdata  = 32'h0;
+  endtask
+
+  task transfer(input logic [11:0] addr, input bit write, input logic [31:0] wdata,
+                output logic [31:0] rdata, output bit slverr, output bit timed_out);
+    int unsigned waits = 0;
+    vif.psel    = 1'b1;
+    vif.penable = 1'b0;
+    vif.pwrite  = write;
+    vif.paddr   = addr;
+    vif.pwdata  = wdata;
+    @(negedge vif.clk);
+    vif.penable = 1'b1;
+    timed_out   = 1'b0;
+    while (vif.pready !== 1'b1) begin
+      if (waits == wait_limit) begin
+        timed_out = 1'b1;
+        break;
+      end
+      waits++;
+      @(negedge vif.clk);
+    end
+    rdata  = vif.prdata;
+    slverr = vif.pslverr;
+    @(negedge vif.clk);
+    idle();
+  endtask
+endclass
+
+// REGISTER MODEL
+// Cycle-accurate: step() runs at every rising edge with the inputs of the
+// cycle that edge ends.
+class pn_csr_model;
+  int h, log2n, ring_w, uq_w;
+  bit enable;
+  int unsigned theta;
+  int unsigned count[4];  // NPRED, NCMT, NMISP, NSTALL
+  int unsigned theta_reset;
+
+  function new(int h, int log2n, int ring_w, int uq_w);
+    this.h = h;
+    this.log2n = log2n;
+    this.ring_w = ring_w;
+    this.uq_w = uq_w;
+    theta_reset = $rtoi($floor(1.93 * h + 14.0));
+    reset();
+  endfunction
+
+  function void reset();
+    enable = 1'b1;
+    theta  = theta_reset;
+    foreach (count[i]) count[i] = 0;
+  endfunction
+
+  static function bit mapped(logic [11:0] addr);
+    return addr[1:0] == 2'b00 && addr <= 12'h01C;
+  endfunction
+
+  function logic [31:0] config_value();
+    return {uq_w[7:0], ring_w[7:0], log2n[7:0], h[7:0]};
+  endfunction
+
+  function void step(bit write, logic [11:0] addr, logic [31:0] wdata, int unsigned events[4]);
+    int unsigned cleared = 4;
+    if (write && mapped(addr)) begin
+      case (addr)
+        12'h000: enable = wdata[0];
+        12'h004: theta = wdata[12:0];
+        12'h010: cleared = 0;
+        12'h014: cleared = 1;
+        12'h018: cleared = 2;
+        12'h01C: cleared = 3;
+        default: ;
+      endcase
+    end
+    foreach (count[i]) count[i] = (i == cleared) ? 0 : count[i] + events[i];
+  endfunction
+
+  function logic [31:0] read(logic [11:0] addr, logic [31:0] status);
+    if (!mapped(addr)) return 32'h0;
+    case (addr)
+      12'h000: return {31'h0, enable};
+      12'h004: return theta;
+      12'h008: return status;
+      12'h00C: return config_value();
+      default: return count[(addr-12'h010)>>2];
+    endcase
+  endfunction
+endclass
+
+module tb_pn_csr #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4
+);
+  localparam int CYCLE_LIMIT = 200000;
+  localparam bit DELIVERED = (H == 31 && LOG2N == 10 && RING_W == 6 && UQ_W == 4);
+
+  logic clk = 1'b0;
+  logic rst_in_n = 1'b1;
+  wire  rst_n;
+  always #1.25 clk = ~clk;
+
+  pn_apb_if apb (.clk(clk));
+
+  logic          sweep = 1'b1;
+  logic [UQ_W:0] uq_level = '0;
+  logic [   1:0] rsp_slot_valid = '0;
+  logic [   1:0] ev_cmt = '0;
+  logic [   1:0] ev_misp = '0;
+  logic          ev_stall = 1'b0;
+  wire           enable;
+  wire  [  12:0] theta;
+
+  pn_rst_sync #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W)
+  ) u_rst_sync (
+      .clk(clk),
+      .rst_n(rst_in_n),
+      .rst_sync_n(rst_n)
+  );
+
+  pn_csr #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W)
+  ) u_csr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pn_apb_psel(apb.psel),
+      .pn_apb_penable(apb.penable),
+      .pn_apb_pwrite(apb.pwrite),
+      .pn_apb_paddr(apb.paddr),
+      .pn_apb_pwdata(apb.pwdata),
+      .pn_apb_prdata(apb.prdata),
+      .pn_apb_pready(apb.pready),
+      .pn_apb_pslverr(apb.pslverr),
+      .pn_csr_enable(enable),
+      .pn_csr_theta(theta),
+      .pn_wgt_sweep(sweep),
+      .pn_trn_uq_level(uq_level),
+      .pn_rsp_slot_valid_p2(rsp_slot_valid),
+      .pn_trn_ev_cmt(ev_cmt),
+      .pn_trn_ev_misp(ev_misp),
+      .pn_trn_ev_stall(ev_stall)
+  );
+
+  pn_apb_driver drv;
+  pn_csr_model model;
+  int unsigned checks = 0;
+  int unsigned errors = 0;
+  int unsigned cycle = 0;
+  bit in_reset = 1'b1;  // raw reset or its two-edge release
+  bit events_on = 1'b0;
+
+  logic [11:0] bad_addresses[] = '{
+      12'h001,
+      12'h002,
+      12'h003,
+      12'h005,
+      12'h00E,
+      12'h01F,
+      12'h020,
+      12'h024,
+      12'h03C,
+      12'h100,
+      12'h800,
+      12'hFFC
+  };
+
+  // Model state at the last two edges, for counter reads.
+  int unsigned count_now[4];
+  int unsigned count_before[4];
+
+  task automatic check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("%s", what);
+    end
+  endtask
+
+  function automatic logic [31:0] status_word();
+    return 32'(uq_level) << 8 | 32'(sweep);
+  endfunction
+
+  // MODEL STEP
+  always @(posedge clk) begin
+    int unsigned events[4];
+    cycle++;
+    if (cycle > CYCLE_LIMIT) $fatal(1, "cycle watchdog after %0d cycles", CYCLE_LIMIT);
+    events[0] = rsp_slot_valid[0] + rsp_slot_valid[1];
+    events[1] = ev_cmt;
+    events[2] = ev_misp;
+    events[3] = ev_stall;
+    count_before = count_now;
+    if (!in_reset) begin
+      model.step(apb.psel && apb.penable && apb.pwrite, apb.paddr, apb.pwdata, events);
+    end
+    count_now = model.count;
+  end
+
+  // EVENT SOURCE
+  always @(negedge clk) begin
+    if (events_on) begin
+      rsp_slot_valid <= $urandom_range(0, 3) == 0 ? 2'b00 : ($urandom_range(0, 1) ? 2'b11 : 2'b01);
+      ev_cmt <= 2'($urandom_range(0, 2));
+      ev_misp <= $urandom_range(0, 3) == 0 ? 2'($urandom_range(1, 2)) : 2'd0;
+      ev_stall <= $urandom_range(0, 4) == 0;
+    end else begin
+      rsp_slot_valid <= '0;
+      ev_cmt <= '0;
+      ev_misp <= '0;
+      ev_stall <= 1'b0;
+    end
+  end
+
+  // CONTROL OUTPUTS
+  always @(negedge clk) begin
+    if (!in_reset) begin
+      check(apb.pready === 1'b1, "pready low outside reset");
+      check(enable === model.enable, $sformatf("enable %b, expected %b", enable, model.enable));
+      check(theta === model.theta[12:0], $sformatf("theta %0d, expected %0d", theta, model.theta));
+    end
+  end
+
+  // One transfer, checked against the model.
+  task automatic access (logic [11:0] addr, bit write, logic [31:0] wdata = $urandom());
+    logic [31:0] rdata, expected, alternate;
+    logic [31:0] status_setup, status_access;
+    int unsigned counts_setup[4], counts_access[4];
+    bit slverr, timed_out;
+    bit ok;
+    status_setup = status_word();
+    fork
+      begin
+        @(negedge clk);
+        counts_setup  = count_before;
+        counts_access = count_now;
+        status_access = status_word();
+      end
+    join_none
+    drv.transfer(addr, write, wdata, rdata, slverr, timed_out);
+    check(!timed_out, $sformatf("no pready for address %h", addr));
+    check(slverr == !pn_csr_model::mapped(addr), $sformatf("pslverr %b for address %h", slverr, addr
+          ));
+    if (!write) begin
+      if (addr >= 12'h010 && addr <= 12'h01C && addr[1:0] == 2'b00) begin
+        // The count of the setup cycle may or may not be included.
+        expected = counts_access[(addr-12'h010)>>2];
+        alternate = counts_setup[(addr-12'h010)>>2];
+        ok = rdata === expected || rdata === alternate;
+      end else if (addr == 12'h008) begin
+        expected = status_setup;
+        ok = rdata === expected || rdata === status_access;
+      end else begin
+        expected = model.read(addr, 32'h0);
+        ok = rdata === expected;
+      end
+      check(ok, $sformatf("read %h gave %h, expected %h", addr, rdata, expected));
+    end
+  endtask
+
+  task automatic apply_reset(int unsigned cycles);
+    in_reset = 1'b1;
+    rst_in_n = 1'b0;
+    #0.1;
+    check(apb.pready === 1'b0, "pready high in reset");
+    check(apb.prdata === 32'h0 && apb.pslverr === 1'b0, "APB outputs not zero in reset");
+    model.reset();
+    repeat (cycles) @(negedge clk);
+    check(enable === 1'b1 && theta === model.theta_reset[12:0], "control outputs in reset");
+    rst_in_n = 1'b1;
+    @(negedge clk);
+    check(apb.pready === 1'b0, "pready high one edge after reset release");
+    @(negedge clk);
+    in_reset = 1'b0;
+  endtask
+
+  function automatic logic [11:0] random_address();
+    case ($urandom_range(
+        0, 9
+    ))
+      0: return 12'($urandom_range(0, 12'hFFF));
+      1: return 12'($urandom_range(0, 12'h01F));
+      2: return 12'(12'h020 + 4 * $urandom_range(0, 8));
+      default: return 12'(4 * $urandom_range(0, 7));
+    endcase
+  endfunction
+
+  initial begin
+    drv   = new(apb);
+    model = new(H, LOG2N, RING_W, UQ_W);
+    drv.idle();
+    @(negedge clk);
+    apply_reset(5);
+
+    // RESET VALUES
+    access (12'h000, 0);
+    check(DELIVERED ? model.read(12'h004, 0) == 73 : 1, "THETA reset value");
+    access (12'h004, 0);
+    access (12'h008, 0);
+    access (12'h00C, 0);
+    if (DELIVERED) begin
+      check(model.config_value() == 32'h04060A1F, "CONFIG in the delivered configuration");
+    end
+    for (int i = 0; i < 4; i++) access (12'(12'h010 + 4 * i), 0);
+
+    // READ AND WRITE
+    access (12'h000, 1, 32'hFFFF_FFFE);
+    access (12'h000, 0);
+    access (12'h000, 1, 32'hFFFF_FFFF);
+    access (12'h000, 0);
+    access (12'h004, 1, 32'hFFFF_FFFF);
+    access (12'h004, 0);
+    access (12'h004, 1, 32'h0000_0000);
+    access (12'h004, 0);
+    access (12'h004, 1, 32'd73);
+
+    // READ-ONLY REGISTERS
+    sweep = 1'b0;
+    uq_level = UQ_W'(3);
+    @(negedge clk);
+    access (12'h008, 1, 32'hFFFF_FFFF);
+    access (12'h008, 0);
+    access (12'h00C, 1, 32'h0);
+    access (12'h00C, 0);
+
+    // ERRORS
+    foreach (bad_addresses[i]) begin
+      access (bad_addresses[i], 1, 32'h0);
+      access (bad_addresses[i], 0);
+      access (12'h000, 0);
+      access (12'h004, 0);
+    end
+
+    // COUNTERS
+    events_on = 1'b1;
+    repeat (50) @(negedge clk);
+    events_on = 1'b0;
+    repeat (2) @(negedge clk);
+    for (int i = 0; i < 4; i++) access (12'(12'h010 + 4 * i), 0);
+    for (int i = 0; i < 4; i++) begin
+      check(model.count[i] > 0, $sformatf("counter %0d saw no events", i));
+      access (12'(12'h010 + 4 * i), 1, $urandom());
+      access (12'(12'h010 + 4 * i), 0);
+    end
+
+    // Clear under traffic drops the event of the write cycle.
+    events_on = 1'b1;
+    repeat (20) begin
+      access (12'(12'h010 + 4 * $urandom_range(0, 3)), 1, $urandom());
+      access (12'(12'h010 + 4 * $urandom_range(0, 3)), 0);
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+    end
+    events_on = 1'b0;
+    repeat (2) @(negedge clk);
+    for (int i = 0; i < 4; i++) access (12'(12'h010 + 4 * i), 0);
+
+    // RANDOM TRAFFIC
+    repeat (2000) begin
+      events_on = $urandom_range(0, 1);
+      sweep = $urandom_range(0, 7) == 0;
+      uq_level = (UQ_W + 1)'($urandom_range(0, 1 << UQ_W));
+      access (random_address(), $urandom_range(0, 1));
+      repeat ($urandom_range(0, 2)) @(negedge clk);
+    end
+
+    // RESET IN MID-TRANSFER
+    repeat (4) begin
+      events_on = 1'b1;
+      fork
+        access (random_address(), $urandom_range(0, 1));
+      join_none
+      repeat ($urandom_range(0, 1)) @(negedge clk);
+      #0.3;
+      disable fork;
+      drv.idle();
+      events_on = 1'b0;
+      apply_reset($urandom_range(1, 4));
+      // access in the first cycle out of reset
+      access (12'h000, 0);
+      access (12'h004, 0);
+      access (12'h010, 0);
+    end
+
+    events_on = 1'b0;
+    repeat (4) @(negedge clk);
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
+    $finish;
+  end
+
+endmodule
