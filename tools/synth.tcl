@@ -1,0 +1,58 @@
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [DEFINE..]
+lassign $argv top file_list sdc out_dir
+set defines [lrange $argv 4 end]
+
+# LIBRARIES
+# Slow corner RVT cells first, for the time unit; macros last.
+set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
+set libs {}
+foreach group {AO INVBUF OA SEQ SIMPLE} {
+  lappend libs {*}[lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]]
+}
+lappend libs $lib_dir/fakeram_512x8.lib $lib_dir/fakeregfile_32x46.lib
+foreach lib $libs {
+  read_liberty $lib
+}
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+
+# SOURCES
+set files {}
+set includes {}
+set list_dir [pwd]
+set handle [open $file_list]
+foreach word [split [read $handle]] {
+  if {$word eq ""} continue
+  if {[string match {+incdir+*} $word]} {
+    foreach dir [split [string range $word 8 end] +] {
+      if {$dir ne ""} { lappend includes $dir }
+    }
+  } else {
+    lappend files $word
+  }
+}
+close $handle
+
+set read_args [list -top $top]
+foreach dir $includes { lappend read_args -include $dir }
+foreach define $defines { lappend read_args -define $define }
+read_rtl {*}$read_args {*}$files
+
+# BUILD
+set_thread_count 2
+set_design_rules -same_polarity
+set_reset_inputs rst_n
+read_sdc $sdc
+synthesize -stages $out_dir/stages
+
+# RESULTS
+write_verilog $out_dir/$top.v
+report_design_area > $out_dir/area.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_cell_usage -flat >> $out_dir/cells.rpt
+report_checks -path_delay max -path_count 20 -group_path_count 5 > $out_dir/setup.rpt
+report_checks -path_delay min -path_count 10 > $out_dir/hold.rpt
+report_wns -max > $out_dir/slack.rpt
+report_tns -max >> $out_dir/slack.rpt
+report_worst_slack -max >> $out_dir/slack.rpt
+report_worst_slack -min >> $out_dir/slack.rpt
+report_results
