@@ -51,7 +51,7 @@ elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
 
 # SYNTHESIS
 synth: | build/synth
-	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc build/synth 2>&1 | tee build/synth/synth.log; \
+	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
 
 # TESTS
