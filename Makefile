@@ -13,7 +13,7 @@ TESTS :=
 
 .PHONY: ci lint test elab synth mutants clean FORCE
 
-ci: lint test elab
+ci: lint test elab mutants
 
 # LINT
 LINT_BUILDS := full full_asap7 small
@@ -93,8 +93,24 @@ test: $(foreach t,$(TESTS),build/test/$(t).status)
 KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 
 # MUTANTS
-mutants: | build/mutants
-	dv/mutants/run.sh
+# Every row must be killed by its test, but for at most two waived rows.
+MUTANT_IDS := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
+
+build/mutants/%.status: FORCE | build/mutants
+	@dv/mutants/run.sh $*
+
+mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
+	@killed=0; waived=0; other=0; \
+	for m in $(MUTANT_IDS); do \
+	  r=$$(cat build/mutants/$$m.status 2>/dev/null || echo MISSING); \
+	  case $$r in \
+	    KILLED) killed=$$((killed + 1));; \
+	    WAIVED) waived=$$((waived + 1));; \
+	    *) other=$$((other + 1)); echo "not killed: $$m ($$r)";; \
+	  esac; \
+	done; \
+	echo "$$killed killed, $$waived waived, $$other not killed"; \
+	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
 build/lint build/elab build/synth build/test build/mutants:
 	@mkdir -p $@
