@@ -1,0 +1,138 @@
+#!/usr/bin/env python3
+import argparse
+import random
+
+BLOCK = 32
+HISTORY = 31
+
+
+def write_trace(path, header, records):
+    with open(path, "w") as out:
+        for line in header:
+            out.write(f"# {line}\n")
+        for pc, outcome in records:
+            out.write(f"{pc:x} {outcome}\n")
+
+
+# THRESHOLD TRACE
+# Sites run in a fixed order, so the branch j places before a site is always
+# the same site and each (site, distance) pair owns one weight of the path
+# predictor. A few input sites are coin flips and feed the others.
+def threshold(args):
+    rng = random.Random(args.seed)
+    pcs = []
+    pc = args.base
+    for _ in range(args.sites):
+        pc += 2 * rng.randint(2, 6)
+        pcs.append(pc)
+
+    inputs = set(rng.sample(range(args.sites), args.inputs))
+    rules = {}
+    for site in range(args.sites):
+        if site in inputs:
+            continue
+        count = rng.randint(1, args.terms)
+        distances = rng.sample(range(1, HISTORY + 1), count)
+        weights = [rng.choice((-1, 1)) * rng.choice((1, 1, 2, 3, 4, 6, 8)) for _ in distances]
+        bias = rng.randint(-sum(abs(w) for w in weights) // 2, sum(abs(w) for w in weights) // 2)
+        rules[site] = (bias, list(zip(distances, weights)))
+
+    # history as +1 taken, -1 not taken, most recent last
+    history = [rng.choice((-1, 1)) for _ in range(HISTORY)]
+    records = []
+    site = 0
+    while len(records) < args.branches:
+        if site in inputs:
+            outcome = int(rng.random() < 0.5)
+        else:
+            bias, terms = rules[site]
+            score = 2 * bias + 1 + sum(2 * w * history[-d] for d, w in terms)
+            outcome = int(score > 0)
+        records.append((pcs[site], outcome))
+        history = history[1:] + [1 if outcome else -1]
+        site = (site + 1) % args.sites
+
+    header = [f"threshold seed {args.seed} sites {args.sites} inputs {args.inputs}"
+              f" terms up to {args.terms} branches {args.branches}",
+              "inputs are coin flips; every other site is a weighted threshold of earlier outcomes"]
+    write_trace(args.out, header, records)
+
+
+# THROUGHPUT TRACE
+# A walk over a static code image of 32-byte blocks: loops of consecutive
+# blocks, each run a few times. Block shapes are assigned after the walk so
+# that exactly the requested share of dynamic blocks holds two branches.
+def throughput(args):
+    rng = random.Random(args.seed)
+    blocks_needed = round(args.branches / (1 + args.two))
+    walk = []
+    while len(walk) < blocks_needed:
+        start = rng.randrange(args.footprint)
+        length = rng.randint(1, 24)
+        for _ in range(rng.randint(2, 40)):
+            walk.extend((start + k) % args.footprint for k in range(length))
+    walk = walk[:blocks_needed]
+
+    visits = {}
+    for block in walk:
+        visits[block] = visits.get(block, 0) + 1
+    target = round(args.two * len(walk))
+    two_slot = set()
+    total = 0
+    for block in rng.sample(sorted(visits), len(visits)):
+        if total + visits[block] <= target:
+            two_slot.add(block)
+            total += visits[block]
+
+    offsets = {}
+    for block in visits:
+        first = rng.randrange(0, 12)
+        offsets[block] = (first, rng.randrange(first + 1, 16))
+
+    records = []
+    for position, block in enumerate(walk):
+        address = args.base + BLOCK * block
+        leaves = position + 1 < len(walk) and walk[position + 1] != block + 1
+        last = int(leaves or rng.random() < 0.5)
+        first, second = offsets[block]
+        if block in two_slot:
+            records.append((address + 2 * first, 0))
+            records.append((address + 2 * second, last))
+        else:
+            records.append((address + 2 * first, last))
+    records = records[:args.branches]
+
+    header = [f"throughput seed {args.seed} footprint {args.footprint} blocks"
+              f" branches {len(records)} blocks {len(walk)} two-branch {total}"]
+    write_trace(args.out, header, records)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    commands = parser.add_subparsers(dest="command", required=True)
+
+    command = commands.add_parser("threshold")
+    command.add_argument("--seed", type=int, default=1)
+    command.add_argument("--sites", type=int, default=64)
+    command.add_argument("--inputs", type=int, default=2)
+    command.add_argument("--terms", type=int, default=24)
+    command.add_argument("--branches", type=int, default=100000)
+    command.add_argument("--base", type=lambda text: int(text, 0), default=0x20400)
+    command.add_argument("out")
+    command.set_defaults(run=threshold)
+
+    command = commands.add_parser("throughput")
+    command.add_argument("--seed", type=int, default=1)
+    command.add_argument("--branches", type=int, default=200000)
+    command.add_argument("--two", type=float, default=0.3)
+    command.add_argument("--footprint", type=int, default=2048)
+    command.add_argument("--base", type=lambda text: int(text, 0), default=0x40000)
+    command.add_argument("out")
+    command.set_defaults(run=throughput)
+
+    args = parser.parse_args()
+    args.run(args)
+
+
+if __name__ == "__main__":
+    main()
