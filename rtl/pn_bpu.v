@@ -6,49 +6,344 @@ module pn_bpu #(
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
+    input wire clk,
+    input wire rst_n,
 
     // REQUEST
-    input  wire                    pn_req_valid_p0,
-    output wire                    pn_req_ready_p0,
-    input  wire [38:0]             pn_req_addr_p0,
-    input  wire [1:0]              pn_req_slot_valid_p0,
-    input  wire [7:0]              pn_req_slot_offset_p0,
+    input  wire        pn_req_valid_p0,
+    output wire        pn_req_ready_p0,
+    input  wire [38:0] pn_req_addr_p0,
+    input  wire [ 1:0] pn_req_slot_valid_p0,
+    input  wire [ 7:0] pn_req_slot_offset_p0,
 
     // RESPONSE
-    output wire                    pn_rsp_valid_p2,
-    output wire [1:0]              pn_rsp_slot_valid_p2,
-    output wire [1:0]              pn_rsp_taken_p2,
-    output wire [27:0]             pn_rsp_y_p2,
-    output wire [2*RING_W-1:0]     pn_rsp_tag_p2,
-    output wire [H-1:0]            pn_rsp_hist_p2,
+    output wire                pn_rsp_valid_p2,
+    output wire [         1:0] pn_rsp_slot_valid_p2,
+    output wire [         1:0] pn_rsp_taken_p2,
+    output wire [        27:0] pn_rsp_y_p2,
+    output wire [2*RING_W-1:0] pn_rsp_tag_p2,
+    output wire [       H-1:0] pn_rsp_hist_p2,
 
     // RESOLUTION AND SQUASH-AFTER
-    input  wire [1:0]              pn_res_valid,
-    input  wire [2*RING_W-1:0]     pn_res_tag,
-    input  wire [1:0]              pn_res_taken,
-    input  wire                    pn_sqa_valid,
-    input  wire [RING_W-1:0]       pn_sqa_tag,
+    input wire [         1:0] pn_res_valid,
+    input wire [2*RING_W-1:0] pn_res_tag,
+    input wire [         1:0] pn_res_taken,
+    input wire                pn_sqa_valid,
+    input wire [  RING_W-1:0] pn_sqa_tag,
 
     // COMMIT AND FLUSH
-    input  wire [1:0]              pn_cmt_valid,
-    output wire                    pn_cmt_ready,
-    input  wire [2*RING_W-1:0]     pn_cmt_tag,
-    input  wire [1:0]              pn_cmt_taken,
-    input  wire                    pn_flush,
+    input  wire [         1:0] pn_cmt_valid,
+    output wire                pn_cmt_ready,
+    input  wire [2*RING_W-1:0] pn_cmt_tag,
+    input  wire [         1:0] pn_cmt_taken,
+    input  wire                pn_flush,
 
     // APB3
-    input  wire                    pn_apb_psel,
-    input  wire                    pn_apb_penable,
-    input  wire                    pn_apb_pwrite,
-    input  wire [11:0]             pn_apb_paddr,
-    input  wire [31:0]             pn_apb_pwdata,
-    output wire [31:0]             pn_apb_prdata,
-    output wire                    pn_apb_pready,
-    output wire                    pn_apb_pslverr
+    input  wire        pn_apb_psel,
+    input  wire        pn_apb_penable,
+    input  wire        pn_apb_pwrite,
+    input  wire [11:0] pn_apb_paddr,
+    input  wire [31:0] pn_apb_pwdata,
+    output wire [31:0] pn_apb_prdata,
+    output wire        pn_apb_pready,
+    output wire        pn_apb_pslverr
 );
 
-`include "pn_params.vh"
+  // The shared include declares sizes that only some units use.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "pn_params.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  // RESET
+  wire rst_sync_n;
+
+  pn_rst_sync #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_rst_sync (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .rst_sync_n(rst_sync_n)
+  );
+
+  // INTER-UNIT SIGNALS
+  wire pn_req_fire_p0;
+  wire [1:0] pn_req_rvalid_p0;
+  wire [2*LOG2N-1:0] pn_req_row_p0;
+  wire pn_req_valid_p1;
+  wire [1:0] pn_req_svalid_p1;
+  wire [2*LOG2N-1:0] pn_req_row_p1;
+
+  wire [2*ROWW_W-1:0] pn_wgt_w_p1;
+  wire pn_wgt_sweep;
+  wire [2*BANKS-1:0] pn_wgt_op_take;
+  wire [BANKS*UQ-1:0] pn_wgt_op_done;
+
+  wire [1:0] pn_sum_live_p1;
+  wire [1:0] pn_sum_dir_p1;
+  wire [2*SUM_W-1:0] pn_sum_y_p1;
+  wire [H-1:0] pn_sum_hist_p1;
+  wire [2*CKPT_W-1:0] pn_sum_alt_p1;
+  wire [2*CKPT_W-1:0] pn_sum_sel_p1;
+
+  wire [2*TAG_W-1:0] pn_trk_tag_p1;
+  wire pn_trk_room_q;
+  wire [PTR_W-1:0] pn_trk_head_q;
+  wire [PTR_W-1:0] pn_trk_occ_q;
+  wire [RING-1:0] pn_trk_dir_q;
+  wire [CKPT_W-1:0] pn_trk_ckpt_p1;
+  wire [2*LOG2N-1:0] pn_trk_cmt_row_t1;
+  wire [2*SUM_W-1:0] pn_trk_cmt_y_t1;
+  wire [1:0] pn_trk_cmt_dir_t1;
+  wire [2*PWGT_W-1:0] pn_trk_cmt_pwgt_t1;
+
+  wire pn_rcv_redirect;
+  wire [TAG_W-1:0] pn_rcv_redirect_tag;
+  wire pn_rcv_redirect_keep;
+  wire pn_rcv_room;
+  wire pn_rcv_flush;
+  wire pn_rcv_kill_p1;
+  wire pn_rcv_restore_p1;
+  wire pn_rcv_flush_load_p1;
+
+  wire [1:0] pn_trn_cmt_fire_t0;
+  wire [SR_W-1:0] pn_trn_r_next;
+  wire [H-1:0] pn_trn_g_next;
+  wire [2*BANKS-1:0] pn_trn_op_valid;
+  wire [2*BANKS*LOG2N-1:0] pn_trn_op_row;
+  wire [2*BANKS-1:0] pn_trn_op_inc;
+  wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  wire [UQ_W:0] pn_trn_uq_level;
+  wire [1:0] pn_trn_ev_cmt;
+  wire [1:0] pn_trn_ev_misp;
+  wire pn_trn_ev_stall;
+
+  wire pn_csr_enable;
+  wire [THETA_W-1:0] pn_csr_theta;
+
+  // The SR, SG, R and G registers leave their units for the testbench only.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SR_W-1:0] pn_sum_sr_q;
+  wire [H-1:0] pn_sum_hist_q;
+  wire [SR_W-1:0] pn_trn_r_q;
+  wire [H-1:0] pn_trn_g_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // REQUEST PIPELINE
+  pn_req #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_req (
+      .clk                  (clk),
+      .rst_n                (rst_sync_n),
+      .pn_req_valid_p0      (pn_req_valid_p0),
+      .pn_req_ready_p0      (pn_req_ready_p0),
+      .pn_req_addr_p0       (pn_req_addr_p0),
+      .pn_req_slot_valid_p0 (pn_req_slot_valid_p0),
+      .pn_req_slot_offset_p0(pn_req_slot_offset_p0),
+      .pn_rsp_valid_p2      (pn_rsp_valid_p2),
+      .pn_rsp_slot_valid_p2 (pn_rsp_slot_valid_p2),
+      .pn_rsp_taken_p2      (pn_rsp_taken_p2),
+      .pn_rsp_y_p2          (pn_rsp_y_p2),
+      .pn_rsp_tag_p2        (pn_rsp_tag_p2),
+      .pn_rsp_hist_p2       (pn_rsp_hist_p2),
+      .pn_req_fire_p0       (pn_req_fire_p0),
+      .pn_req_rvalid_p0     (pn_req_rvalid_p0),
+      .pn_req_row_p0        (pn_req_row_p0),
+      .pn_req_valid_p1      (pn_req_valid_p1),
+      .pn_req_svalid_p1     (pn_req_svalid_p1),
+      .pn_req_row_p1        (pn_req_row_p1),
+      .pn_wgt_sweep         (pn_wgt_sweep),
+      .pn_trk_room_q        (pn_trk_room_q),
+      .pn_rcv_room          (pn_rcv_room),
+      .pn_rcv_kill_p1       (pn_rcv_kill_p1),
+      .pn_sum_live_p1       (pn_sum_live_p1),
+      .pn_sum_dir_p1        (pn_sum_dir_p1),
+      .pn_sum_y_p1          (pn_sum_y_p1),
+      .pn_sum_hist_p1       (pn_sum_hist_p1),
+      .pn_trk_tag_p1        (pn_trk_tag_p1)
+  );
+
+  // WEIGHT STORE
+  pn_wgt #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_wgt (
+      .clk             (clk),
+      .rst_n           (rst_sync_n),
+      .pn_req_rvalid_p0(pn_req_rvalid_p0),
+      .pn_req_row_p0   (pn_req_row_p0),
+      .pn_wgt_w_p1     (pn_wgt_w_p1),
+      .pn_wgt_sweep    (pn_wgt_sweep),
+      .pn_trn_op_valid (pn_trn_op_valid),
+      .pn_trn_op_row   (pn_trn_op_row),
+      .pn_trn_op_inc   (pn_trn_op_inc),
+      .pn_trn_op_entry (pn_trn_op_entry),
+      .pn_wgt_op_take  (pn_wgt_op_take),
+      .pn_wgt_op_done  (pn_wgt_op_done)
+  );
+
+  // PARTIAL SUMS
+  pn_sum #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_sum (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .pn_wgt_w_p1         (pn_wgt_w_p1),
+      .pn_req_valid_p1     (pn_req_valid_p1),
+      .pn_req_svalid_p1    (pn_req_svalid_p1),
+      .pn_rcv_kill_p1      (pn_rcv_kill_p1),
+      .pn_rcv_restore_p1   (pn_rcv_restore_p1),
+      .pn_rcv_flush_load_p1(pn_rcv_flush_load_p1),
+      .pn_trk_ckpt_p1      (pn_trk_ckpt_p1),
+      .pn_trn_r_next       (pn_trn_r_next),
+      .pn_trn_g_next       (pn_trn_g_next),
+      .pn_csr_enable       (pn_csr_enable),
+      .pn_sum_live_p1      (pn_sum_live_p1),
+      .pn_sum_dir_p1       (pn_sum_dir_p1),
+      .pn_sum_y_p1         (pn_sum_y_p1),
+      .pn_sum_hist_p1      (pn_sum_hist_p1),
+      .pn_sum_alt_p1       (pn_sum_alt_p1),
+      .pn_sum_sel_p1       (pn_sum_sel_p1),
+      .pn_sum_sr_q         (pn_sum_sr_q),
+      .pn_sum_hist_q       (pn_sum_hist_q)
+  );
+
+  // BRANCH TRACKER
+  pn_trk #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_trk (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .pn_req_fire_p0      (pn_req_fire_p0),
+      .pn_req_valid_p1     (pn_req_valid_p1),
+      .pn_req_row_p1       (pn_req_row_p1),
+      .pn_rcv_kill_p1      (pn_rcv_kill_p1),
+      .pn_sum_live_p1      (pn_sum_live_p1),
+      .pn_sum_dir_p1       (pn_sum_dir_p1),
+      .pn_sum_y_p1         (pn_sum_y_p1),
+      .pn_sum_alt_p1       (pn_sum_alt_p1),
+      .pn_sum_sel_p1       (pn_sum_sel_p1),
+      .pn_wgt_w_p1         (pn_wgt_w_p1),
+      .pn_trn_cmt_fire_t0  (pn_trn_cmt_fire_t0),
+      .pn_rcv_redirect     (pn_rcv_redirect),
+      .pn_rcv_redirect_tag (pn_rcv_redirect_tag),
+      .pn_rcv_redirect_keep(pn_rcv_redirect_keep),
+      .pn_rcv_flush        (pn_rcv_flush),
+      .pn_trk_tag_p1       (pn_trk_tag_p1),
+      .pn_trk_room_q       (pn_trk_room_q),
+      .pn_trk_head_q       (pn_trk_head_q),
+      .pn_trk_occ_q        (pn_trk_occ_q),
+      .pn_trk_dir_q        (pn_trk_dir_q),
+      .pn_trk_ckpt_p1      (pn_trk_ckpt_p1),
+      .pn_trk_cmt_row_t1   (pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1     (pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1   (pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1  (pn_trk_cmt_pwgt_t1)
+  );
+
+  // RECOVERY
+  pn_rcv #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_rcv (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .pn_res_valid        (pn_res_valid),
+      .pn_res_tag          (pn_res_tag),
+      .pn_res_taken        (pn_res_taken),
+      .pn_sqa_valid        (pn_sqa_valid),
+      .pn_sqa_tag          (pn_sqa_tag),
+      .pn_flush            (pn_flush),
+      .pn_trk_head_q       (pn_trk_head_q),
+      .pn_trk_occ_q        (pn_trk_occ_q),
+      .pn_trk_dir_q        (pn_trk_dir_q),
+      .pn_rcv_redirect     (pn_rcv_redirect),
+      .pn_rcv_redirect_tag (pn_rcv_redirect_tag),
+      .pn_rcv_redirect_keep(pn_rcv_redirect_keep),
+      .pn_rcv_room         (pn_rcv_room),
+      .pn_rcv_flush        (pn_rcv_flush),
+      .pn_rcv_kill_p1      (pn_rcv_kill_p1),
+      .pn_rcv_restore_p1   (pn_rcv_restore_p1),
+      .pn_rcv_flush_load_p1(pn_rcv_flush_load_p1)
+  );
+
+  // TRAINING
+  pn_trn #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_trn (
+      .clk               (clk),
+      .rst_n             (rst_sync_n),
+      .pn_cmt_valid      (pn_cmt_valid),
+      .pn_cmt_ready      (pn_cmt_ready),
+      .pn_cmt_tag        (pn_cmt_tag),
+      .pn_cmt_taken      (pn_cmt_taken),
+      .pn_wgt_sweep      (pn_wgt_sweep),
+      .pn_csr_enable     (pn_csr_enable),
+      .pn_csr_theta      (pn_csr_theta),
+      .pn_trn_cmt_fire_t0(pn_trn_cmt_fire_t0),
+      .pn_trk_cmt_row_t1 (pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1   (pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1 (pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
+      .pn_trn_r_next     (pn_trn_r_next),
+      .pn_trn_g_next     (pn_trn_g_next),
+      .pn_trn_r_q        (pn_trn_r_q),
+      .pn_trn_g_q        (pn_trn_g_q),
+      .pn_trn_op_valid   (pn_trn_op_valid),
+      .pn_trn_op_row     (pn_trn_op_row),
+      .pn_trn_op_inc     (pn_trn_op_inc),
+      .pn_trn_op_entry   (pn_trn_op_entry),
+      .pn_wgt_op_take    (pn_wgt_op_take),
+      .pn_wgt_op_done    (pn_wgt_op_done),
+      .pn_trn_uq_level   (pn_trn_uq_level),
+      .pn_trn_ev_cmt     (pn_trn_ev_cmt),
+      .pn_trn_ev_misp    (pn_trn_ev_misp),
+      .pn_trn_ev_stall   (pn_trn_ev_stall)
+  );
+
+  // REGISTERS
+  pn_csr #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_csr (
+      .clk                 (clk),
+      .rst_n               (rst_sync_n),
+      .pn_apb_psel         (pn_apb_psel),
+      .pn_apb_penable      (pn_apb_penable),
+      .pn_apb_pwrite       (pn_apb_pwrite),
+      .pn_apb_paddr        (pn_apb_paddr),
+      .pn_apb_pwdata       (pn_apb_pwdata),
+      .pn_apb_prdata       (pn_apb_prdata),
+      .pn_apb_pready       (pn_apb_pready),
+      .pn_apb_pslverr      (pn_apb_pslverr),
+      .pn_csr_enable       (pn_csr_enable),
+      .pn_csr_theta        (pn_csr_theta),
+      .pn_wgt_sweep        (pn_wgt_sweep),
+      .pn_trn_uq_level     (pn_trn_uq_level),
+      .pn_rsp_slot_valid_p2(pn_rsp_slot_valid_p2),
+      .pn_trn_ev_cmt       (pn_trn_ev_cmt),
+      .pn_trn_ev_misp      (pn_trn_ev_misp),
+      .pn_trn_ev_stall     (pn_trn_ev_stall)
+  );
 
 endmodule
