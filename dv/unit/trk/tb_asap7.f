@@ -1,0 +1,8 @@
++define+PN_ASAP7
+dv/models/fakeregfile_32x46.v
+rtl/pn_ram_1r1w.v
+rtl/pn_trk.v
+rtl/pn_rcv.v
+dv/sva/pn_trk_chk.sv
+dv/sva/pn_rcv_chk.sv
+dv/unit/trk/tb_trk.sv
