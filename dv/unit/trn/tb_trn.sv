@@ -1,0 +1,755 @@
+// Unit testbench of the training unit against its own model.
+
+`timescale 1ns / 1ps
+
+package tb_trn_pkg;
+`ifdef TB_TRN_SMALL
+  localparam integer H = 3;
+  localparam integer LOG2N = 3;
+  localparam integer RING_W = 3;
+  localparam integer UQ_W = 2;
+`else
+  localparam integer H = 31;
+  localparam integer LOG2N = 10;
+  localparam integer RING_W = 6;
+  localparam integer UQ_W = 4;
+`endif
+  `include "pn_params.vh"
+  localparam integer SUM_MIN = -(1 << (SUM_W - 1));
+  localparam integer SUM_MAX = (1 << (SUM_W - 1)) - 1;
+  localparam integer SUM_MASK = (1 << SUM_W) - 1;
+  localparam integer THETA_MAX = (1 << THETA_W) - 1;
+endpackage
+
+import tb_trn_pkg::*;
+
+interface trn_if (
+    input logic clk
+);
+  logic rst_n;
+  logic [1:0] pn_cmt_valid;
+  logic pn_cmt_ready;
+  logic [2*TAG_W-1:0] pn_cmt_tag;
+  logic [1:0] pn_cmt_taken;
+  logic pn_wgt_sweep;
+  logic pn_csr_enable;
+  logic [THETA_W-1:0] pn_csr_theta;
+  logic [1:0] pn_trn_cmt_fire_t0;
+  logic [2*LOG2N-1:0] pn_trk_cmt_row_t1;
+  logic [2*SUM_W-1:0] pn_trk_cmt_y_t1;
+  logic [1:0] pn_trk_cmt_dir_t1;
+  logic [2*PWGT_W-1:0] pn_trk_cmt_pwgt_t1;
+  logic [SR_W-1:0] pn_trn_r_next;
+  logic [H-1:0] pn_trn_g_next;
+  logic [SR_W-1:0] pn_trn_r_q;
+  logic [H-1:0] pn_trn_g_q;
+  logic [2*BANKS-1:0] pn_trn_op_valid;
+  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
+  logic [2*BANKS-1:0] pn_trn_op_inc;
+  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  logic [2*BANKS-1:0] pn_wgt_op_take;
+  logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  logic [UQ_W:0] pn_trn_uq_level;
+  logic [1:0] pn_trn_ev_cmt;
+  logic [1:0] pn_trn_ev_misp;
+  logic pn_trn_ev_stall;
+endinterface
+
+// COMMIT RECORD
+// Outcome and the ring data that the tracker returns for one commit.
+class trn_commit;
+  bit taken;
+  bit dir;
+  int y;
+  int row;
+  int weight[H+1];  // banks 1..H
+endclass
+
+class trn_update;
+  int row[BANKS];
+  bit inc[BANKS];
+endclass
+
+// MODEL
+// R, G and path as the specification states them, and the queue as seen from
+// the ports: pushes in commit order, and an entry leaves the cycle after its
+// last report, at most two a cycle, oldest first.
+class trn_model;
+  int r[H+1];  // r[0] is the constant zero
+  bit g[H];  // g[0] is the most recent outcome
+  int path[H+1];  // path[1..H]
+  trn_update updates[int];
+  int reports[int];
+  int pushed;
+  int freed;
+
+  function void reset();
+    foreach (r[k]) r[k] = 0;
+    foreach (g[k]) g[k] = 1'b0;
+    foreach (path[k]) path[k] = 0;
+    updates.delete();
+    reports.delete();
+    pushed = 0;
+    freed  = 0;
+  endfunction
+
+  function int level();
+    return pushed - freed;
+  endfunction
+
+  function bit trains(bit enable, int theta, trn_commit c);
+    int magnitude;
+    magnitude = c.y < 0 ? -c.y : c.y;
+    return enable && (c.taken != c.dir || magnitude <= theta);
+  endfunction
+
+  function void commit(bit train, trn_commit c);
+    int next_r[H+1];
+    if (train) begin
+      trn_update u = new();
+      u.row[0] = c.row;
+      u.inc[0] = c.taken;
+      for (int j = 1; j <= H; j++) begin
+        u.row[j] = path[j];
+        u.inc[j] = g[j-1] == c.taken;
+      end
+      updates[pushed] = u;
+      reports[pushed] = 0;
+      pushed++;
+    end
+    next_r[0] = 0;
+    for (int j = 1; j <= H; j++) begin
+      int term = c.taken ? c.weight[j] : -c.weight[j] - 1;
+      next_r[H-j+1] = (r[H-j] + term) & SUM_MASK;
+    end
+    r = next_r;
+    for (int k = H - 1; k > 0; k--) g[k] = g[k-1];
+    g[0] = c.taken;
+    for (int j = H; j > 1; j--) path[j] = path[j-1];
+    path[1] = c.row;
+  endfunction
+
+  function bit complete(int n);
+    return n < pushed && reports[n] == BANKS;
+  endfunction
+
+  // entries that leave at this edge
+  function int frees();
+    if (!complete(freed)) return 0;
+    if (!complete(freed + 1)) return 1;
+    return 2;
+  endfunction
+
+  function void release_entries(int count);
+    repeat (count) begin
+      updates.delete(freed);
+      reports.delete(freed);
+      freed++;
+    end
+  endfunction
+endclass
+
+// LANE STUB
+// Takes ops in column order at a random rate and reports each after a random
+// delay; a starved lane takes nothing until its starve cycle has passed.
+class trn_lane;
+  int index;
+  int taken;
+  int take_pct;
+  int pair_pct;
+  int delay_max;
+  int starve_until;
+  int due_push[$];
+  int due_cycle[$];
+  int done_list[$];  // pushes reported this cycle
+
+  function new(int index);
+    this.index = index;
+    reset();
+  endfunction
+
+  function void reset();
+    taken = 0;
+    starve_until = 0;
+    due_push.delete();
+    due_cycle.delete();
+    done_list.delete();
+    randomize_rates(0);
+  endfunction
+
+  function void randomize_rates(bit slow);
+    take_pct  = slow ? $urandom_range(60, 5) : $urandom_range(100, 40);
+    pair_pct  = $urandom_range(100, 0);
+    delay_max = $urandom_range(slow ? 24 : 6, 0);
+  endfunction
+
+  function int choose(int cycle, int available);
+    int count = 0;
+    if (cycle < starve_until) return 0;
+    if (available >= 1 && $urandom_range(99, 0) < take_pct) begin
+      count = 1;
+      if (available >= 2 && $urandom_range(99, 0) < pair_pct) count = 2;
+    end
+    for (int k = 0; k < count; k++) begin
+      due_push.push_back(taken + k);
+      due_cycle.push_back(cycle + $urandom_range(delay_max, 0));
+    end
+    return count;
+  endfunction
+
+  function void reports(int cycle);
+    done_list.delete();
+    for (int i = due_push.size() - 1; i >= 0; i--) begin
+      if (due_cycle[i] <= cycle) begin
+        done_list.push_back(due_push[i]);
+        due_push.delete(i);
+        due_cycle.delete(i);
+      end
+    end
+  endfunction
+
+  function bit idle();
+    return due_push.size() == 0;
+  endfunction
+endclass
+
+// ENVIRONMENT
+class trn_env;
+  virtual trn_if vif;
+  trn_model model;
+  trn_lane lanes[BANKS];
+
+  int cycle;
+  int checks;
+  int errors;
+
+  // stimulus settings of the current phase
+  int offer_pct;
+  int pair_pct;
+  int hold_pct;
+  int theta_pct;
+  int enable_pct;
+  int taken_pct;
+  bit sweep;
+  bit stress_theta;
+
+  // driven this cycle
+  bit reset_now;
+  bit enable_now;
+  int theta_now;
+  bit [1:0] offer_valid;
+  bit [1:0] offer_taken;
+  int take_count[BANKS];
+
+  // commit state
+  int next_tag;
+  bit ready_exp;
+  trn_commit in_t1[$];
+  trn_commit at_t0[2];
+
+  // coverage
+  int cov_pairs;
+  int cov_full;
+  int cov_credit_stall;
+  int cov_two_pushes;
+  int cov_two_frees;
+  int cov_weak_trains;
+  int cov_wrong_trains;
+  int cov_skips;
+  int cov_disabled;
+  int cov_boundary;
+  int cov_starved;
+
+  function new(virtual trn_if vif);
+    this.vif = vif;
+    model = new();
+    foreach (lanes[j]) lanes[j] = new(j);
+    enable_now = 1'b1;
+    theta_now = THETA_RST;
+    offer_pct = 0;
+    pair_pct = 0;
+    hold_pct = 50;
+    theta_pct = 0;
+    enable_pct = 0;
+    taken_pct = 50;
+    sweep = 1'b1;
+  endfunction
+
+  function void check(bit ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      if (errors <= 20) $display("ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  function int sum_field(logic [SR_W-1:0] vector, int k);
+    return int'(vector[(k-1)*SUM_W+:SUM_W]);
+  endfunction
+
+  // REGISTERED OUTPUTS
+  function void check_registered();
+    int level = model.level();
+    check(vif.pn_cmt_ready === ready_exp, $sformatf(
+          "ready %b, expected %b", vif.pn_cmt_ready, ready_exp));
+    check(vif.pn_trn_uq_level === (UQ_W + 1)'(level), $sformatf(
+          "queue level %0d, expected %0d", vif.pn_trn_uq_level, level));
+    for (int k = 1; k <= H; k++) begin
+      check(sum_field(vif.pn_trn_r_q, k) == model.r[k], $sformatf(
+            "R[%0d] %0d, expected %0d", k, sum_field(vif.pn_trn_r_q, k), model.r[k]));
+    end
+    for (int k = 0; k < H; k++) begin
+      check(vif.pn_trn_g_q[k] === model.g[k], $sformatf("G[%0d] wrong", k));
+    end
+    if (level == UQ) cov_full++;
+    foreach (lanes[j]) check_lane(j);
+  endfunction
+
+  function void check_lane(int j);
+    for (int k = 0; k < 2; k++) begin
+      int n;
+      int slot;
+      bit expect_valid;
+      n = lanes[j].taken + k;
+      slot = 2 * j + k;
+      expect_valid = n < model.pushed;
+      check(vif.pn_trn_op_valid[slot] === expect_valid, $sformatf(
+            "lane %0d op %0d valid %b, expected %b", j, k, vif.pn_trn_op_valid[slot], expect_valid
+            ));
+      if (expect_valid) begin
+        trn_update u;
+        u = model.updates[n];
+        check(
+            int'(vif.pn_trn_op_row[slot*LOG2N+:LOG2N]) == u.row[j] &&
+              vif.pn_trn_op_inc[slot] === u.inc[j] &&
+              int'(vif.pn_trn_op_entry[slot*UQ_W+:UQ_W]) == n % UQ,
+            $sformatf(
+            "lane %0d op %0d of push %0d: row %0d inc %b entry %0d, expected %0d %b %0d",
+            j,
+            k,
+            n,
+            vif.pn_trn_op_row[slot*LOG2N+:LOG2N],
+            vif.pn_trn_op_inc[slot],
+            vif.pn_trn_op_entry[slot*UQ_W+:UQ_W],
+            u.row[j],
+            u.inc[j],
+            n % UQ
+            ));
+      end
+    end
+  endfunction
+
+  // STIMULUS
+  function int random_y(int theta);
+    int y;
+    case ($urandom_range(
+        7, 0
+    ))
+      0: y = theta;
+      1: y = theta + 1;
+      2: y = -theta;
+      3: y = -theta - 1;
+      4: y = int'($urandom_range(2 * theta, 0)) - theta;
+      5: y = int'($urandom_range(SUM_MASK, 0)) + SUM_MIN;
+      6: y = $urandom_range(1, 0) == 1 ? SUM_MIN : SUM_MAX;
+      default: y = int'($urandom_range(1, 0)) - 1;
+    endcase
+    if (y < SUM_MIN) y = SUM_MIN;
+    if (y > SUM_MAX) y = SUM_MAX;
+    return y;
+  endfunction
+
+  function trn_commit new_commit(bit taken);
+    trn_commit c = new();
+    c.taken = taken;
+    c.dir = $urandom_range(99, 0) < 60 ? taken : !taken;
+    c.y = random_y(theta_now);
+    c.row = $urandom_range(NROWS - 1, 0);
+    for (int j = 1; j <= H; j++) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: c.weight[j] = -128;
+        1: c.weight[j] = 127;
+        default: c.weight[j] = int'($urandom_range(255, 0)) - 128;
+      endcase
+    end
+    return c;
+  endfunction
+
+  function void plan_commit();
+    bit keep = vif.pn_cmt_valid[0] && !vif.pn_cmt_ready && $urandom_range(99, 0) < hold_pct;
+    if (!keep) begin
+      offer_valid = 2'b00;
+      if ($urandom_range(99, 0) < offer_pct) begin
+        offer_valid = $urandom_range(99, 0) < pair_pct ? 2'b11 : 2'b01;
+      end
+      offer_taken[0] = $urandom_range(99, 0) < taken_pct;
+      offer_taken[1] = $urandom_range(99, 0) < taken_pct;
+    end
+    vif.pn_cmt_valid = offer_valid;
+    vif.pn_cmt_taken = offer_taken;
+    vif.pn_cmt_tag   = {TAG_W'(next_tag + 1), TAG_W'(next_tag)};
+  endfunction
+
+  function void plan_csr();
+    if ($urandom_range(99, 0) < theta_pct) begin
+      case ($urandom_range(
+          5, 0
+      ))
+        0: theta_now = 0;
+        1: theta_now = THETA_MAX;
+        2: theta_now = THETA_RST;
+        default: theta_now = $urandom_range(stress_theta ? THETA_MAX : 300, 0);
+      endcase
+    end
+    if ($urandom_range(99, 0) < enable_pct) enable_now = !enable_now;
+    vif.pn_csr_enable = enable_now;
+    vif.pn_csr_theta  = THETA_W'(theta_now);
+    vif.pn_wgt_sweep  = sweep;
+  endfunction
+
+  // Slots without a commit in T1 carry junk that must be ignored.
+  function void plan_ring();
+    logic [2*LOG2N-1:0] rows;
+    logic [2*SUM_W-1:0] ys;
+    logic [1:0] dirs;
+    logic [2*PWGT_W-1:0] weights;
+    for (int s = 0; s < 2; s++) begin
+      trn_commit c;
+      if (s < in_t1.size()) c = in_t1[s];
+      else c = new_commit(1'($urandom_range(1, 0)));
+      rows[s*LOG2N+:LOG2N] = LOG2N'(c.row);
+      ys[s*SUM_W+:SUM_W] = SUM_W'(c.y);
+      dirs[s] = c.dir;
+      for (int j = 1; j <= H; j++) begin
+        weights[s*PWGT_W+(j-1)*WGT_W+:WGT_W] = WGT_W'(c.weight[j]);
+      end
+    end
+    vif.pn_trk_cmt_row_t1 = rows;
+    vif.pn_trk_cmt_y_t1 = ys;
+    vif.pn_trk_cmt_dir_t1 = dirs;
+    vif.pn_trk_cmt_pwgt_t1 = weights;
+  endfunction
+
+  function void plan_lanes();
+    logic [ 2*BANKS-1:0] take;
+    logic [BANKS*UQ-1:0] done;
+    take = '0;
+    done = '0;
+    foreach (lanes[j]) begin
+      int available = reset_now ? 0 : model.pushed - lanes[j].taken;
+      take_count[j] = lanes[j].choose(cycle, available);
+      if (take_count[j] > 0) take[2*j] = 1'b1;
+      if (take_count[j] > 1) take[2*j+1] = 1'b1;
+      lanes[j].done_list.delete();
+      if (!reset_now) lanes[j].reports(cycle);
+      foreach (lanes[j].done_list[i]) done[j*UQ+lanes[j].done_list[i]%UQ] = 1'b1;
+      if (cycle < lanes[j].starve_until && available >= UQ) cov_starved++;
+    end
+    vif.pn_wgt_op_take = take;
+    vif.pn_wgt_op_done = done;
+  endfunction
+
+  // COMBINATIONAL OUTPUTS AND MODEL STEP
+  function void step();
+    bit [1:0] fire_exp;
+    int frees;
+    int pushes_before;
+    int misp = 0;
+    int fires;
+
+    fire_exp[0] = offer_valid[0] && ready_exp;
+    fire_exp[1] = offer_valid[1] && ready_exp;
+    fires = int'(fire_exp[0]) + int'(fire_exp[1]);
+    check(vif.pn_trn_cmt_fire_t0 === fire_exp, $sformatf(
+          "fire %b, expected %b", vif.pn_trn_cmt_fire_t0, fire_exp));
+    check(vif.pn_trn_ev_cmt === 2'(fires), "commit event count");
+    check(vif.pn_trn_ev_stall === (offer_valid[0] && !ready_exp), "stall event");
+    if (offer_valid[0] && !ready_exp && !sweep && !reset_now) cov_credit_stall++;
+    if (fires == 2) cov_pairs++;
+
+    // frees come from reports registered before this edge
+    frees = model.frees();
+    if (frees == 2) cov_two_frees++;
+
+    pushes_before = model.pushed;
+    foreach (in_t1[s]) begin
+      trn_commit c;
+      bit train;
+      int magnitude;
+      c = in_t1[s];
+      train = model.trains(enable_now, theta_now, c);
+      magnitude = c.y < 0 ? -c.y : c.y;
+      if (c.taken != c.dir) misp++;
+      if (!enable_now) cov_disabled++;
+      else if (!train) cov_skips++;
+      else if (c.taken == c.dir) cov_weak_trains++;
+      else cov_wrong_trains++;
+      if (magnitude == theta_now || magnitude == theta_now + 1) cov_boundary++;
+      model.commit(train, c);
+    end
+    if (model.pushed - pushes_before == 2) cov_two_pushes++;
+    check(vif.pn_trn_ev_misp === 2'(misp), "mispredict event count");
+    for (int k = 1; k <= H; k++) begin
+      check(sum_field(vif.pn_trn_r_next, k) == model.r[k], $sformatf(
+            "R next [%0d] %0d, expected %0d", k, sum_field(vif.pn_trn_r_next, k), model.r[k]));
+    end
+    for (int k = 0; k < H; k++) begin
+      check(vif.pn_trn_g_next[k] === model.g[k], $sformatf("G next [%0d] wrong", k));
+    end
+
+    // state after the edge
+    model.release_entries(frees);
+    foreach (lanes[j]) begin
+      foreach (lanes[j].done_list[i]) model.reports[lanes[j].done_list[i]]++;
+      lanes[j].taken += take_count[j];
+    end
+    check(model.level() <= UQ, $sformatf("queue overflow: %0d entries", model.level()));
+
+    in_t1.delete();
+    for (int s = 0; s < fires; s++) begin
+      in_t1.push_back(at_t0[s]);
+    end
+    next_tag += fires;
+    ready_exp = !sweep && (UQ - model.level() - fires >= 2);
+  endfunction
+
+  function void reset_state();
+    model.reset();
+    foreach (lanes[j]) lanes[j].reset();
+    in_t1.delete();
+    next_tag  = 0;
+    ready_exp = 1'b0;
+  endfunction
+
+  // One cycle: inputs change and outputs are checked at the falling edge.
+  task cycle_once();
+    @(negedge vif.clk);
+    cycle++;
+    if (!reset_now) check_registered();
+    vif.rst_n = !reset_now;
+    plan_csr();
+    plan_commit();
+    for (int s = 0; s < 2; s++) at_t0[s] = new_commit(offer_taken[s]);
+    plan_ring();
+    plan_lanes();
+    #1;
+    if (reset_now) begin
+      check(
+          vif.pn_cmt_ready === 1'b0 && vif.pn_trn_uq_level === '0 &&
+            vif.pn_trn_op_valid === '0 && vif.pn_trn_r_q === '0 && vif.pn_trn_g_q === '0,
+          "state in reset");
+      check(
+          vif.pn_trn_cmt_fire_t0 === 2'b00 && vif.pn_trn_ev_cmt === 2'b00 &&
+            vif.pn_trn_ev_misp === 2'b00 && vif.pn_trn_ev_stall === offer_valid[0],
+          "events in reset");
+      reset_state();
+    end else begin
+      step();
+    end
+  endtask
+
+  task run_cycles(int count);
+    repeat (count) cycle_once();
+  endtask
+
+  // PHASES
+  task phase_reset(int cycles, int sweep_cycles);
+    reset_now = 1'b1;
+    sweep = 1'b1;
+    offer_pct = 50;
+    pair_pct = 50;
+    run_cycles(cycles);
+    reset_now = 1'b0;
+    run_cycles(sweep_cycles);
+    sweep = 1'b0;
+  endtask
+
+  task lanes_random(int slow_pct);
+    foreach (lanes[j]) lanes[j].randomize_rates($urandom_range(99, 0) < slow_pct);
+  endtask
+
+  task phase_random(int cycles);
+    offer_pct = 70;
+    pair_pct = 50;
+    theta_pct = 2;
+    enable_pct = 0;
+    stress_theta = 1'b0;
+    repeat (cycles / 100) begin
+      lanes_random(20);
+      run_cycles(100);
+    end
+  endtask
+
+  // Every commit trains at two a cycle while one lane is starved: the queue
+  // fills and commit ready must hold back exactly enough.
+  task phase_starved(int rounds);
+    offer_pct  = 100;
+    pair_pct   = 100;
+    hold_pct   = 100;
+    theta_pct  = 0;
+    enable_now = 1'b1;
+    theta_now  = THETA_MAX;
+    foreach (lanes[j]) begin
+      lanes[j].take_pct  = 100;
+      lanes[j].pair_pct  = 100;
+      lanes[j].delay_max = 2;
+    end
+    repeat (rounds) begin
+      int victim = $urandom_range(BANKS - 1, 0);
+      lanes[victim].starve_until = cycle + $urandom_range(600, 200);
+      run_cycles($urandom_range(800, 300));
+      pair_pct = $urandom_range(100, 60);
+    end
+    hold_pct = 50;
+  endtask
+
+  task phase_settings(int cycles);
+    offer_pct = 80;
+    pair_pct = 60;
+    theta_pct = 30;
+    enable_pct = 5;
+    stress_theta = 1'b1;
+    repeat (cycles / 100) begin
+      lanes_random(30);
+      run_cycles(100);
+    end
+    enable_pct   = 0;
+    enable_now   = 1'b1;
+    stress_theta = 1'b0;
+  endtask
+
+  task phase_disabled(int cycles);
+    offer_pct  = 90;
+    pair_pct   = 70;
+    enable_now = 1'b0;
+    run_cycles(cycles);
+    enable_now = 1'b1;
+  endtask
+
+  task phase_drain(int limit);
+    int waited = 0;
+    offer_pct = 0;
+    foreach (lanes[j]) begin
+      lanes[j].starve_until = 0;
+      lanes[j].take_pct = 100;
+      lanes[j].pair_pct = 100;
+      lanes[j].delay_max = 3;
+    end
+    while (waited < limit && (model.level() != 0 || in_t1.size() != 0)) begin
+      cycle_once();
+      waited++;
+    end
+    run_cycles(4);
+    check(model.level() == 0 && vif.pn_trn_uq_level === '0, "queue drained");
+    foreach (lanes[j]) begin
+      check(lanes[j].taken == model.pushed && lanes[j].idle(), $sformatf(
+            "lane %0d took %0d of %0d updates", j, lanes[j].taken, model.pushed));
+    end
+  endtask
+
+  function void check_coverage();
+    check(cov_pairs > 0, "no cycle with two commits");
+    check(cov_full > 0, "queue never full");
+    check(cov_credit_stall > 0, "no stall from credits");
+    check(cov_two_pushes > 0, "no cycle with two pushes");
+    check(cov_two_frees > 0, "no cycle with two frees");
+    check(cov_weak_trains > 0, "no training on a weak correct prediction");
+    check(cov_wrong_trains > 0, "no training on a misprediction");
+    check(cov_skips > 0, "no commit without training");
+    check(cov_disabled > 0, "no commit while disabled");
+    check(cov_boundary > 0, "no |y| at THETA or THETA + 1");
+    check(cov_starved > 0, "no starved lane behind a full column");
+    $display("pairs %0d, full %0d, credit stalls %0d, two pushes %0d, two frees %0d", cov_pairs,
+             cov_full, cov_credit_stall, cov_two_pushes, cov_two_frees);
+    $display("trains weak %0d wrong %0d, skips %0d, disabled %0d, updates %0d", cov_weak_trains,
+             cov_wrong_trains, cov_skips, cov_disabled, model.pushed);
+  endfunction
+
+  task run();
+    phase_reset(4, 30);
+    phase_random(3000);
+    phase_starved(4);
+    phase_disabled(300);
+    phase_settings(2000);
+    phase_drain(5000);
+    phase_reset(3, 12);
+    phase_random(1000);
+    phase_starved(2);
+    phase_settings(1000);
+    phase_drain(5000);
+    check_coverage();
+  endtask
+endclass
+
+module tb_trn;
+
+  logic clk = 1'b0;
+
+  always #5 clk = ~clk;
+
+  trn_if bus (.clk(clk));
+
+  pn_trn #(
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W)
+  ) u_dut (
+      .clk               (clk),
+      .rst_n             (bus.rst_n),
+      .pn_cmt_valid      (bus.pn_cmt_valid),
+      .pn_cmt_ready      (bus.pn_cmt_ready),
+      .pn_cmt_tag        (bus.pn_cmt_tag),
+      .pn_cmt_taken      (bus.pn_cmt_taken),
+      .pn_wgt_sweep      (bus.pn_wgt_sweep),
+      .pn_csr_enable     (bus.pn_csr_enable),
+      .pn_csr_theta      (bus.pn_csr_theta),
+      .pn_trn_cmt_fire_t0(bus.pn_trn_cmt_fire_t0),
+      .pn_trk_cmt_row_t1 (bus.pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1   (bus.pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1 (bus.pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1(bus.pn_trk_cmt_pwgt_t1),
+      .pn_trn_r_next     (bus.pn_trn_r_next),
+      .pn_trn_g_next     (bus.pn_trn_g_next),
+      .pn_trn_r_q        (bus.pn_trn_r_q),
+      .pn_trn_g_q        (bus.pn_trn_g_q),
+      .pn_trn_op_valid   (bus.pn_trn_op_valid),
+      .pn_trn_op_row     (bus.pn_trn_op_row),
+      .pn_trn_op_inc     (bus.pn_trn_op_inc),
+      .pn_trn_op_entry   (bus.pn_trn_op_entry),
+      .pn_wgt_op_take    (bus.pn_wgt_op_take),
+      .pn_wgt_op_done    (bus.pn_wgt_op_done),
+      .pn_trn_uq_level   (bus.pn_trn_uq_level),
+      .pn_trn_ev_cmt     (bus.pn_trn_ev_cmt),
+      .pn_trn_ev_misp    (bus.pn_trn_ev_misp),
+      .pn_trn_ev_stall   (bus.pn_trn_ev_stall)
+  );
+
+  initial begin
+    trn_env env;
+    bus.rst_n = 1'b0;
+    bus.pn_cmt_valid = '0;
+    bus.pn_cmt_taken = '0;
+    bus.pn_cmt_tag = '0;
+    bus.pn_wgt_sweep = 1'b1;
+    bus.pn_csr_enable = 1'b1;
+    bus.pn_csr_theta = THETA_W'(THETA_RST);
+    bus.pn_trk_cmt_row_t1 = '0;
+    bus.pn_trk_cmt_y_t1 = '0;
+    bus.pn_trk_cmt_dir_t1 = '0;
+    bus.pn_trk_cmt_pwgt_t1 = '0;
+    bus.pn_wgt_op_take = '0;
+    bus.pn_wgt_op_done = '0;
+    env = new(bus);
+    env.run();
+    if (env.errors == 0 && env.checks > 0) begin
+      $display("TEST PASSED: %0d checks", env.checks);
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED: %0d errors in %0d checks", env.errors, env.checks);
+    end
+  end
+
+endmodule
