@@ -1,0 +1,27 @@
+// Simulation model of the 512x8 single-port SRAM macro for gate-level runs.
+
+module fakeram_512x8 (
+    input  wire       clk,
+    input  wire       ce_in,
+    input  wire       we_in,
+    input  wire [8:0] addr_in,
+    input  wire [7:0] wd_in,
+    output reg  [7:0] rd_out
+);
+
+  reg [7:0] mem[0:511];
+
+  // A write leaves the read port undefined, so that a simulation shows any
+  // use of read data after a write cycle.
+  always @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 8'bx;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+
+endmodule
