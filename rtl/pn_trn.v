@@ -92,7 +92,6 @@ module pn_trn #(
   genvar s;
   genvar j;
   genvar k;
-  integer lane;
 
   // T0
   reg pn_trn_ready_q;
@@ -227,7 +226,6 @@ module pn_trn #(
   assign pn_trn_r_q = pn_trn_sr_q;
 
   // QUEUE PUSH
-  reg [OP_W-1:0] pn_trn_uq_q[0:BANKS-1][0:UQ-1];
   reg [UQP_W-1:0] pn_trn_wr_q;
   reg [UQP_W-1:0] pn_trn_free_q;
 
@@ -236,31 +234,42 @@ module pn_trn #(
   wire pn_trn_push_b_t1 = pn_trn_train_t1[0] & pn_trn_train_t1[1];
   wire [UQ_OPS_W-1:0] pn_trn_ops_a_t1 = pn_trn_train_t1[0] ? pn_trn_ops0_t1 : pn_trn_ops1_t1;
   wire [UQ_W-1:0] pn_trn_wr_b_t1 = pn_trn_wr_q[UQ_W-1:0] + 1'b1;
+  wire [UQ-1:0] pn_trn_write_a_t1 = {{(UQ - 1) {1'b0}}, pn_trn_push_a_t1} << pn_trn_wr_q[UQ_W-1:0];
+  wire [UQ-1:0] pn_trn_write_b_t1 = {{(UQ - 1) {1'b0}}, pn_trn_push_b_t1} << pn_trn_wr_b_t1;
   wire [UQP_W-1:0] pn_trn_wr_next =
       pn_trn_wr_q + {{(UQP_W - 1) {1'b0}}, pn_trn_push_a_t1} +
       {{(UQP_W - 1) {1'b0}}, pn_trn_push_b_t1};
 
-  always @(posedge clk) begin
-    for (lane = 0; lane < BANKS; lane = lane + 1) begin
-      if (pn_trn_push_a_t1) begin
-        pn_trn_uq_q[lane][pn_trn_wr_q[UQ_W-1:0]] <= pn_trn_ops_a_t1[lane*OP_W+:OP_W];
-      end
-      if (pn_trn_push_b_t1) begin
-        pn_trn_uq_q[lane][pn_trn_wr_b_t1] <= pn_trn_ops1_t1[lane*OP_W+:OP_W];
-      end
-    end
-  end
-
   // OP STREAMS
-  reg [UQP_W-1:0] pn_trn_rd_q[0:BANKS-1];
-
+  // Each lane owns one column of the queue and its own read pointer.
   generate
     for (j = 0; j < BANKS; j = j + 1) begin : g_lane
-      wire [UQP_W-1:0] pn_trn_rd0_q = pn_trn_rd_q[j];
-      wire [ UQ_W-1:0] pn_trn_rd1_q = pn_trn_rd0_q[UQ_W-1:0] + 1'b1;
+      reg [UQ*OP_W-1:0] pn_trn_column_q;
+      reg [UQP_W-1:0] pn_trn_rd0_q;
+      integer entry;
+      wire [UQ_W-1:0] pn_trn_rd1_q = pn_trn_rd0_q[UQ_W-1:0] + 1'b1;
       wire [UQP_W-1:0] pn_trn_pending_q = pn_trn_wr_q - pn_trn_rd0_q;
-      wire [ OP_W-1:0] pn_trn_op0_q = pn_trn_uq_q[j][pn_trn_rd0_q[UQ_W-1:0]];
-      wire [ OP_W-1:0] pn_trn_op1_q = pn_trn_uq_q[j][pn_trn_rd1_q];
+      wire [OP_W-1:0] pn_trn_op0_q = pn_trn_column_q[pn_trn_rd0_q[UQ_W-1:0]*OP_W+:OP_W];
+      wire [OP_W-1:0] pn_trn_op1_q = pn_trn_column_q[pn_trn_rd1_q*OP_W+:OP_W];
+
+      always @(posedge clk) begin
+        for (entry = 0; entry < UQ; entry = entry + 1) begin
+          if (pn_trn_write_a_t1[entry]) begin
+            pn_trn_column_q[entry*OP_W+:OP_W] <= pn_trn_ops_a_t1[j*OP_W+:OP_W];
+          end else if (pn_trn_write_b_t1[entry]) begin
+            pn_trn_column_q[entry*OP_W+:OP_W] <= pn_trn_ops1_t1[j*OP_W+:OP_W];
+          end
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pn_trn_rd0_q <= {UQP_W{1'b0}};
+        end else begin
+          pn_trn_rd0_q <= pn_trn_rd0_q + {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*j]} +
+              {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*j+1]};
+        end
+      end
 
       assign pn_trn_op_valid[2*j] = pn_trn_pending_q != {UQP_W{1'b0}};
       assign pn_trn_op_valid[2*j+1] = pn_trn_pending_q > {{(UQP_W - 1) {1'b0}}, 1'b1};
@@ -272,19 +281,6 @@ module pn_trn #(
       assign pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W] = pn_trn_rd1_q;
     end
   endgenerate
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (lane = 0; lane < BANKS; lane = lane + 1) begin
-        pn_trn_rd_q[lane] <= {UQP_W{1'b0}};
-      end
-    end else begin
-      for (lane = 0; lane < BANKS; lane = lane + 1) begin
-        pn_trn_rd_q[lane] <= pn_trn_rd_q[lane] + {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*lane]} +
-            {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*lane+1]};
-      end
-    end
-  end
 
   // FREEING
   reg  [BANKS*UQ-1:0] pn_trn_done_q;
