@@ -54,7 +54,7 @@ module pn_trn #(
   input wire [1:0] pn_cmt_valid;
   output wire pn_cmt_ready;
   // verilator lint_off UNUSEDSIGNAL
-  // The tag is read by the bound checker only, the ring head gives the entry.
+  // Only the bound checker reads the tag. The tracker reads the ring at its head.
   input wire [2*TAG_W-1:0] pn_cmt_tag;
   // verilator lint_on UNUSEDSIGNAL
   input wire [1:0] pn_cmt_taken;
