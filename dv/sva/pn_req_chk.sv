@@ -182,16 +182,23 @@ module pn_req_chk #(
       pn_req_svalid_p1[1]
   ) && !pn_rsp_taken_p2[0]));
 
-  a_response_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) pn_rsp_valid_p2 |-> pn_rsp_taken_p2 == $past(
-      pn_sum_dir_p1
-  ) && pn_rsp_y_p2 == $past(
-      pn_sum_y_p1
-  ) && pn_rsp_tag_p2 == $past(
-      pn_trk_tag_p1
-  ) && pn_rsp_hist_p2 == $past(
+  a_response_hist :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_rsp_valid_p2 |-> pn_rsp_hist_p2 == $past(
       pn_sum_hist_p1
   ));
+
+  for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+    a_response_fields :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        pn_rsp_slot_valid_p2[slot] |->
+        pn_rsp_taken_p2[slot] == $past(
+        pn_sum_dir_p1[slot]
+    ) && pn_rsp_y_p2[slot*SUM_W+:SUM_W] == $past(
+        pn_sum_y_p1[slot*SUM_W+:SUM_W]
+    ) && pn_rsp_tag_p2[slot*TAG_W+:TAG_W] == $past(
+        pn_trk_tag_p1[slot*TAG_W+:TAG_W]
+    ));
+  end
 
 endmodule
 

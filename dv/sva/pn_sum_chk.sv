@@ -72,6 +72,8 @@ module pn_sum_chk #(
   wire signed [SUM_W-1:0] base_top = base[(H-1)*SUM_W+:SUM_W];
   wire signed [WGT_W-1:0] bias_0 = pn_wgt_w_p1[0+:WGT_W];
   wire settled = !pn_rcv_flush_load_p1 && !pn_rcv_kill_p1;
+  wire slot_0 = pn_req_valid_p1 && pn_req_svalid_p1[0];
+  wire slot_1 = pn_req_valid_p1 && pn_req_svalid_p1[1];
 
   // RESET
   a_reset_state :
@@ -83,6 +85,7 @@ module pn_sum_chk #(
       pn_req_valid_p1 && pn_req_svalid_p1[1] |-> pn_req_svalid_p1[0]);
 
   // SLOT RESULTS
+  // Weights are read only for valid slots, so each datapath check waits for its slot.
   a_live_needs_block :
   assert property (@(posedge clk) disable iff (!rst_n) !pn_req_valid_p1 |-> pn_sum_live_p1 == 2'b00);
 
@@ -98,12 +101,16 @@ module pn_sum_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pn_req_valid_p1 && pn_req_svalid_p1[1] && !pn_sum_dir_p1[0] |-> pn_sum_live_p1[1]);
 
-  a_dir_sign :
+  a_dir_sign_0 :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pn_sum_dir_p1 == ({2{pn_csr_enable}} & ~{y_1[SUM_W-1], y_0[SUM_W-1]}));
+      slot_0 |-> pn_sum_dir_p1[0] == (pn_csr_enable && !y_0[SUM_W-1]));
+
+  a_dir_sign_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      slot_1 |-> pn_sum_dir_p1[1] == (pn_csr_enable && !y_1[SUM_W-1]));
 
   a_y_0 :
-  assert property (@(posedge clk) disable iff (!rst_n) y_0 == base_top + SUM_W'(bias_0));
+  assert property (@(posedge clk) disable iff (!rst_n) slot_0 |-> y_0 == base_top + SUM_W'(bias_0));
 
   a_hist_before :
   assert property (@(posedge clk) disable iff (!rst_n) pn_sum_hist_p1 == base[CKPT_W-1:SR_W]);
@@ -111,21 +118,21 @@ module pn_sum_chk #(
   // CHECKPOINTS
   // Taken and not-taken sums differ by 2w + 1, so every element differs in bit 0.
   a_alt_sel_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_0 |->
       ((alt_0[SR_W-1:0] ^ sel_0[SR_W-1:0]) & LSBS) == LSBS &&
       alt_0[CKPT_W-1:SR_W] == (sel_0[CKPT_W-1:SR_W] ^ H'(1)));
 
   a_alt_sel_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_1 |->
       ((alt_1[SR_W-1:0] ^ sel_1[SR_W-1:0]) & LSBS) == LSBS &&
       alt_1[CKPT_W-1:SR_W] == (sel_1[CKPT_W-1:SR_W] ^ H'(1)));
 
   a_sel_hist_0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_0 |->
       sel_0[CKPT_W-1:SR_W] == {pn_sum_hist_p1[H-2:0], pn_sum_dir_p1[0]});
 
   a_sel_hist_1 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n) slot_1 |->
       sel_1[CKPT_W-1:SR_W] == {pn_sum_hist_p1[H-3:0], 1'b0, pn_sum_dir_p1[1]});
 
   // STATE UPDATE
