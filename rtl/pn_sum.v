@@ -112,7 +112,7 @@ module pn_sum #(
   assign dir_b = pn_csr_enable & ~y_b[SUM_W-1];
 
   // CANDIDATES
-  // Element k of each vector is SR'[k]; slot B starts from slot A not taken.
+  // Element k of each vector is SR'[k], and slot B starts from slot A not taken.
   wire [SR_W-1:0] taken_a;
   wire [SR_W-1:0] not_taken_a;
   wire [SR_W-1:0] taken_b;
