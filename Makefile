@@ -34,7 +34,7 @@ build/lint/verilator_%.log: FORCE | build/lint
 
 build/lint/slang_%.log: FORCE | build/lint
 	$(SLANG) $(addprefix -D ,$($*_DEFS)) $(addprefix -G ,$($*_PARAMS)) \
-	  $(call lint_files,$*) > $@ 2>&1 || { cat $@; exit 1; }
+	  $(call lint_files,$*) > $@ 2>&1 && ! grep -q 'warning:' $@ || { cat $@; exit 1; }
 
 lint: $(foreach b,$(LINT_BUILDS),build/lint/verilator_$(b).log build/lint/slang_$(b).log)
 	@echo "lint clean: $(LINT_BUILDS)"
