@@ -39,6 +39,9 @@ read_rtl {*}$read_args {*}$files
 
 # BUILD
 set_thread_count 2
+# The training update queue is a register array of 5,632 bits that every lane
+# reads in its own place, so it cannot be a macro.
+set_memory_limit 8192
 set_design_rules -same_polarity
 set_reset_inputs rst_n
 read_sdc $sdc
