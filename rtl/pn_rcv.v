@@ -59,40 +59,57 @@ module pn_rcv #(
 
   wire [TAG_W-1:0] head_tag = pn_trk_head_q[TAG_W-1:0];
 
-  // RESOLUTIONS
+  // ENTRY MASKS
+  // Built from registers only, so the late port inputs just select from them.
+  wire [ RING-1:0] live_mask;
+  wire [ RING-1:0] room_mask;
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < RING; entry = entry + 1) begin : g_entry
+      localparam integer TAG = entry;
+      wire [TAG_W-1:0] age = TAG[TAG_W-1:0] - head_tag;
+
+      assign live_mask[entry] = {1'b0, age} < pn_trk_occ_q;
+      assign room_mask[entry] = age <= ROOM_AGE[TAG_W-1:0];
+    end
+  endgenerate
+
+  wire [RING-1:0] misp_taken = live_mask & ~pn_trk_dir_q;
+  wire [RING-1:0] misp_not_taken = live_mask & pn_trk_dir_q;
+
+  // EVENTS
   wire [TAG_W-1:0] res_tag0 = pn_res_tag[0+:TAG_W];
   wire [TAG_W-1:0] res_tag1 = pn_res_tag[TAG_W+:TAG_W];
-  wire [TAG_W-1:0] res_age0 = res_tag0 - head_tag;
-  wire [TAG_W-1:0] res_age1 = res_tag1 - head_tag;
-  wire res_live0 = {1'b0, res_age0} < pn_trk_occ_q;
-  wire res_live1 = {1'b0, res_age1} < pn_trk_occ_q;
-  wire misp0 = pn_res_valid[0] && res_live0 && (pn_res_taken[0] != pn_trk_dir_q[res_tag0]);
-  wire misp1 = pn_res_valid[1] && res_live1 && (pn_res_taken[1] != pn_trk_dir_q[res_tag1]);
+  wire misp0 = pn_res_valid[0] && (pn_res_taken[0] ? misp_taken[res_tag0] : misp_not_taken[res_tag0]);
+  wire misp1 = pn_res_valid[1] && (pn_res_taken[1] ? misp_taken[res_tag1] : misp_not_taken[res_tag1]);
+  wire squash = pn_sqa_valid && live_mask[pn_sqa_tag];
 
-  // SQUASH-AFTER
-  wire [TAG_W-1:0] sqa_age = pn_sqa_tag - head_tag;
-  wire sqa_live = {1'b0, sqa_age} < pn_trk_occ_q;
-  wire squash = pn_sqa_valid && sqa_live;
+  // AGE ORDER
+  // A tag below the head has wrapped, so it is younger than any tag that has not.
+  wire wrap0 = res_tag0 < head_tag;
+  wire wrap1 = res_tag1 < head_tag;
+  wire wrap_sqa = pn_sqa_tag < head_tag;
+  wire older01 = (wrap0 == wrap1) ? (res_tag0 < res_tag1) : wrap1;
+  wire before0 = (wrap0 == wrap_sqa) ? (res_tag0 <= pn_sqa_tag) : wrap_sqa;
+  wire before1 = (wrap1 == wrap_sqa) ? (res_tag1 <= pn_sqa_tag) : wrap_sqa;
 
   // WINNER
-  // The age compares run in parallel, and a misprediction beats a squash-after of its own tag.
-  wire older01 = res_age0 < res_age1;
-  wire before0 = res_age0 <= sqa_age;
-  wire before1 = res_age1 <= sqa_age;
+  // A misprediction beats a squash-after of its own tag.
   wire win0 = misp0 && (!misp1 || older01) && (!squash || before0);
   wire win1 = misp1 && (!misp0 || !older01) && (!squash || before1);
   wire win_sqa = squash && !win0 && !win1;
 
   wire [TAG_W-1:0] winner_tag = ({TAG_W{win0}} & res_tag0) | ({TAG_W{win1}} & res_tag1) |
       ({TAG_W{win_sqa}} & pn_sqa_tag);
-  wire [TAG_W-1:0] winner_age = ({TAG_W{win0}} & res_age0) | ({TAG_W{win1}} & res_age1) |
-      ({TAG_W{win_sqa}} & sqa_age);
+  wire winner_room = (win0 && room_mask[res_tag0]) || (win1 && room_mask[res_tag1]) ||
+      (win_sqa && room_mask[pn_sqa_tag]);
 
   // CONTROLS
   assign pn_rcv_redirect = (misp0 || misp1 || squash) && !pn_flush;
   assign pn_rcv_redirect_tag = winner_tag;
   assign pn_rcv_redirect_keep = win_sqa;
-  assign pn_rcv_room = pn_rcv_redirect && (winner_age <= ROOM_AGE[TAG_W-1:0]);
+  assign pn_rcv_room = winner_room && !pn_flush;
   assign pn_rcv_flush = pn_flush;
   assign pn_rcv_kill_p1 = pn_rcv_redirect || pn_flush || pn_rcv_flush_load_p1;
 

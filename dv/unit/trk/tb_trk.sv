@@ -486,6 +486,15 @@ module tb_trk;
     $display("random: %0d redirects (%0d squash-after), %0d flushes, %0d cycles full", redirects,
              keeps, flushes, full_cycles);
 
+    // many resolutions, mispredictions and squash-afters per cycle
+    res_pct  = 80;
+    misp_pct = 50;
+    sqa_pct  = 25;
+    repeat (CYCLES / 3) step();
+    res_pct = 40;
+    misp_pct = 15;
+    sqa_pct = 3;
+
     // random traffic with a slow back end, so the ring is often full
     commit_pct = 12;
     repeat (CYCLES / 3) step();
