@@ -582,12 +582,12 @@ class trn_env;
     end
   endtask
 
-  // Every commit trains at two a cycle while one lane is starved: the queue
-  // fills and commit ready must hold back exactly enough.
+  // Every commit trains, mostly two a cycle, while one lane is starved: the
+  // queue fills and commit ready must hold back exactly enough. Single commits
+  // are offered now and then, because a held pair waits for two credits.
   task phase_starved(int rounds);
     offer_pct  = 100;
-    pair_pct   = 100;
-    hold_pct   = 100;
+    hold_pct   = 80;
     theta_pct  = 0;
     enable_now = 1'b1;
     theta_now  = THETA_MAX;
@@ -597,10 +597,11 @@ class trn_env;
       lanes[j].delay_max = 2;
     end
     repeat (rounds) begin
-      int victim = $urandom_range(BANKS - 1, 0);
+      int victim;
+      victim = $urandom_range(BANKS - 1, 0);
+      pair_pct = $urandom_range(100, 70);
       lanes[victim].starve_until = cycle + $urandom_range(600, 200);
       run_cycles($urandom_range(800, 300));
-      pair_pct = $urandom_range(100, 60);
     end
     hold_pct = 50;
   endtask
@@ -663,6 +664,7 @@ class trn_env;
     check(cov_starved > 0, "no starved lane behind a full column");
     $display("pairs %0d, full %0d, credit stalls %0d, two pushes %0d, two frees %0d", cov_pairs,
              cov_full, cov_credit_stall, cov_two_pushes, cov_two_frees);
+    $display("starved %0d, boundary %0d", cov_starved, cov_boundary);
     $display("trains weak %0d wrong %0d, skips %0d, disabled %0d, updates %0d", cov_weak_trains,
              cov_wrong_trains, cov_skips, cov_disabled, model.pushed);
   endfunction
