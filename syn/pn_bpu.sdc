@@ -10,10 +10,13 @@ set_input_delay -max [expr {0.30 * $clk_period}] -clock clk $data_inputs
 set_input_delay -min 0 -clock clk $data_inputs
 
 # OUTPUTS
+# Outputs are due at 70% of the cycle. This leaves the redirect-cycle term of
+# pn_req_ready_p0, from pn_res_*, pn_sqa_* and pn_flush, 40% of the cycle.
 set_output_delay -max [expr {0.30 * $clk_period}] -clock clk [all_outputs]
 set_output_delay -min 0 -clock clk [all_outputs]
 
 # RESET
-# The raw reset only feeds the synchronizer's asynchronous clear, and its
-# release is re-timed by the two flops, so it is not timed from the port.
+# The raw reset only reaches the synchronizer's asynchronous clears, and its
+# release is re-timed by the two flops, so it is not timed from the port. The
+# synchronized reset keeps its recovery and removal checks.
 set_false_path -from [get_ports rst_n]
