@@ -1,5 +1,5 @@
 # CLOCK
-# ASAP7 libraries work in picoseconds; 2500 ps is 400 MHz.
+# The ASAP7 libraries work in picoseconds, so 2500 is 400 MHz.
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports clk]
 
