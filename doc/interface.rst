@@ -178,7 +178,9 @@ Squash-after. ``pn_sqa_valid`` with ``pn_sqa_tag`` = t tells the predictor that
 the core refetches after branch t with t's predicted direction kept, for
 example after an indirect-target miss or a BTB miss between branch t and the next
 one. Every branch younger than t is squashed, and SR and SG return to their
-values just after t. A squash-after whose tag is not live is ignored. If no
+values just after t. Like a resolution, a squash-after of t comes no earlier
+than the cycle after t's response. A squash-after whose tag is not live is
+ignored. If no
 branch older than the redirecting instruction is live, the core uses
 ``pn_flush`` instead.
 
