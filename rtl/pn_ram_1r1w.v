@@ -47,7 +47,10 @@ module pn_ram_1r1w #(
   wire [SEL_W-1:0] rd_row;
   wire [SEL_W-1:0] wr_row;
   wire [ROWS*PAD_W-1:0] row_data;
-  reg [SEL_W-1:0] rd_row_q;
+  // Padding bits of the last column are never read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAD_W-1:0] read_data;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   generate
     if (DEPTH_W >= TILE_AW) begin : g_addr_full
@@ -59,18 +62,23 @@ module pn_ram_1r1w #(
     end
 
     if (ROWS_W > 0) begin : g_rows
+      reg [SEL_W-1:0] rd_row_q;
+
       assign rd_row = rd_addr[DEPTH_W-1:DEPTH_W-ROWS_W];
       assign wr_row = wr_addr[DEPTH_W-1:DEPTH_W-ROWS_W];
+
+      // Only picks the row of stacked tiles, so it needs no reset.
+      always @(posedge clk) begin
+        if (rd_en) rd_row_q <= rd_row;
+      end
+
+      assign read_data = row_data[rd_row_q*PAD_W+:PAD_W];
     end else begin : g_one_row
       assign rd_row = 1'b0;
       assign wr_row = 1'b0;
+      assign read_data = row_data;
     end
   endgenerate
-
-  // Only used to pick the row of stacked tiles, so it needs no reset.
-  always @(posedge clk) begin
-    if (rd_en) rd_row_q <= rd_row;
-  end
 
   genvar row;
   genvar col;
@@ -91,11 +99,6 @@ module pn_ram_1r1w #(
       end
     end
   endgenerate
-
-  // Padding bits of the last column are never read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [PAD_W-1:0] read_data = row_data[rd_row_q*PAD_W+:PAD_W];
-  /* verilator lint_on UNUSEDSIGNAL */
 
   assign rd_data = read_data[WIDTH-1:0];
 
