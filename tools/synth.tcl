@@ -52,6 +52,7 @@ write_verilog $out_dir/$top.v
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_cell_usage -flat >> $out_dir/cells.rpt
+report_estimate -path_count 20 > $out_dir/estimate.rpt
 report_checks -path_delay max -path_count 20 -group_path_count 5 > $out_dir/setup.rpt
 report_checks -path_delay min -path_count 10 > $out_dir/hold.rpt
 report_wns -max > $out_dir/slack.rpt
