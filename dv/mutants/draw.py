@@ -22,7 +22,7 @@ OPERATORS = [
      lambda m: str(int(m.group(1)) + 1)),
     ("drop_term", re.compile(r" [&|^+] ~?[A-Za-z_][\w]*(\[[^\]]*\])?(?=[\s;)}])"),
      lambda m: ""),
-    ("stuck_bit", re.compile(r"1'b[01]"),
+    ("stuck_bit", re.compile(r"(?<!\{)1'b[01]"),
      lambda m: "1'b1" if m.group(0) == "1'b0" else "1'b0"),
 ]
 
@@ -36,6 +36,10 @@ SKIP = re.compile(
     r"default\s*:)|\$|assert|assume|cover|rst_n")
 
 
+# Reset and start values are left out: a line that only loads a constant.
+CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|\d*'[bdh][\w]+|[A-Z_0-9]+)\s*;")
+
+
 def candidates(path):
     """Lines of a file that an operator applies to, outside macro-only code."""
     found = []
@@ -46,7 +50,7 @@ def candidates(path):
             depth += 1
         elif stripped.startswith("`endif") and depth:
             depth -= 1
-        if depth or not stripped or SKIP.search(stripped):
+        if depth or not stripped or SKIP.search(stripped) or CONSTANT_LOAD.search(stripped):
             continue
         code = stripped.split("//")[0].rstrip()
         if any(pattern.search(code) for _, pattern, _ in OPERATORS):
