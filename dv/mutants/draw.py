@@ -18,7 +18,7 @@ OPERATORS = [
      lambda m: "|" if m.group(0) == "&" else "&"),
     ("equal_to_unequal", re.compile(r"==|!="),
      lambda m: "!=" if m.group(0) == "==" else "=="),
-    ("off_by_one", re.compile(r"(?<=[+\-<>=] )(\d+)\b(?!')"),
+    ("off_by_one", re.compile(r"(?<=[+\-<>=] )(\d+)\b(?!')(?!\)\s*\{)"),
      lambda m: str(int(m.group(1)) + 1)),
     ("drop_term", re.compile(r" [&|^+] ~?[A-Za-z_][\w]*(\[[^\]]*\])?(?=[\s;)}])"),
      lambda m: ""),
