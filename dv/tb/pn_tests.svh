@@ -1,0 +1,594 @@
+class pn_tests;
+  pn_env   env;
+  pn_cfg   cfg;
+
+  function new(pn_env env);
+    this.env = env;
+    cfg = env.cfg;
+  endfunction
+
+  task run(string name);
+    env.start();
+    case (name)
+      "smoke": smoke();
+      "random_mix": random_mix(20000);
+      "random_recovery": random_recovery();
+      "random_start": random_mix(8000);
+      "slot0_taken": slot0_taken();
+      "y_zero": y_zero();
+      "neg_min": neg_min();
+      "theta_edge": theta_edge();
+      "saturate": saturate();
+      "same_weight": same_weight();
+      "dual_misp": dual_misp();
+      "res_consecutive": res_consecutive();
+      "res_commit": res_commit();
+      "redirect_flush": redirect_flush();
+      "redirect_noreq": redirect_noreq();
+      "ring_full_redirect": ring_full_redirect();
+      "ring_full_flush": ring_full_flush();
+      "flush_commit2": flush_commit2();
+      "redirect_train_row": redirect_train_row();
+      "squash_after": squash_after();
+      "uq_full": uq_full();
+      "ctrl_midtraffic": ctrl_midtraffic();
+      "reset_midtraffic": reset_midtraffic();
+      "apb_regs": apb_regs();
+      "model_selftest": model_selftest();
+      default: $fatal(1, "TEST FAILED: unknown test %s", name);
+    endcase
+    env.finish();
+  endtask
+
+  // HELPERS
+  function void freeze();
+    env.backend.resolve_on = 0;
+    env.backend.commit_on = 0;
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+  endfunction
+
+  function void thaw();
+    env.backend.resolve_on = 1;
+    env.backend.commit_on = 1;
+  endfunction
+
+  function void one_address(int slots);
+    env.fetch.new_hot_pool(1);
+    env.fetch.p_hot = 100;
+    env.fetch.slot_weight = '{slots == 0, slots == 1, slots == 2};
+  endfunction
+
+  // Queue blocks of one address whose outcomes follow pattern (bit k of the
+  // pattern for the k-th branch, repeating every period)
+  function void pattern_blocks(int n, bit [38:0] addr, bit [63:0] pattern, int period);
+    env.fetch.use_queue = 1;
+    for (int k = 0; k < n; k++) begin
+      pn_block b = new();
+      b.addr = addr;
+      b.slot_valid = 2'b01;
+      b.offset[0] = 4'd3;
+      b.offset[1] = 4'd0;
+      b.outcome_set = 1;
+      b.outcome[0] = pattern[k%period];
+      env.fetch.block_q.push_back(b);
+    end
+  endfunction
+
+  task until_live(int n, int limit = 2000);
+    int k = 0;
+    while (env.backend.live_q.size() < n) begin
+      env.step();
+      if (++k > limit) $fatal(1, "TEST FAILED: ring never held %0d branches", n);
+    end
+  endtask
+
+  task until_ring_full();
+    int k = 0;
+    env.fetch.p_valid = 100;
+    while (!(env.model.live_count() >= cfg.ring - 1 && !env.vif.req_ready)) begin
+      env.step();
+      if (++k > 4 * cfg.ring + 100) $fatal(1, "TEST FAILED: ring never filled");
+    end
+    env.run(3);
+  endtask
+
+  // RANDOM
+  task smoke();
+    env.backend.p_misp = 5;
+    env.run(3000);
+  endtask
+
+  task random_mix(int n);
+    env.run(n);
+  endtask
+
+  task random_recovery();
+    env.backend.p_misp = 30;
+    env.backend.p_sqa_pm = 40;
+    env.backend.p_flush_pm = 8;
+    env.backend.delay_max = 60;
+    env.run(20000);
+    env.sb.require("redirect_mispredict", 100);
+    env.sb.require("redirect_squash_after", 20);
+  endtask
+
+  // DIRECTED
+  task slot0_taken();
+    env.fetch.slot_weight = '{0, 1, 3};
+    env.backend.p_taken = 50;
+    env.run(6000);
+    env.sb.require("slot0_taken_slot1_dropped", 20);
+    env.sb.require("block_two_answered", 20);
+  endtask
+
+  task y_zero();
+    bit [31:0] v;
+    env.run(300);
+    env.sb.require("y_zero_taken");
+    env.apb_write(REG_CTRL, 0);
+    env.run(300);
+    env.apb_write(REG_CTRL, 1);
+    env.run(300);
+    env.sb.require("predict_disabled", 20);
+  endtask
+
+  // Alternating outcomes drive the odd banks to -128 at one row
+  task neg_min();
+    env.apb_write(REG_THETA, 32'h1fff);
+    one_address(1);
+    pattern_blocks(1500, env.fetch.hot_pool[0], 64'h5555_5555_5555_5555, 64);
+    env.backend.p_misp = 0;
+    env.run(4000);
+    env.sb.require("saturate_at_min");
+    env.sb.require("neg_of_min_weight", 20);
+  endtask
+
+  task saturate();
+    env.apb_write(REG_THETA, 32'h1fff);
+    pattern_blocks(700, 39'h12_3456_7800, 64'hffff_ffff_ffff_ffff, 64);
+    pattern_blocks(700, 39'h12_3456_7800, 64'h0, 64);
+    pattern_blocks(300, 39'h12_3456_7800, 64'h0f0f_0f0f_0f0f_0f0f, 64);
+    env.run(6000);
+    env.sb.require("saturate_at_max", 20);
+    env.sb.require("saturate_at_min", 20);
+    env.sb.require("max_weight_added", 20);
+  endtask
+
+  task same_weight();
+    env.apb_write(REG_THETA, 32'h1fff);
+    pattern_blocks(2000, 39'h00_0abc_de00, 64'h3cf0_a5c3_9e61_b7d4, 64);
+    env.backend.p_commit = 100;
+    env.backend.p_commit2 = 100;
+    env.backend.delay_max = 4;
+    env.run(6000);
+    env.sb.require("same_weight_back_to_back", 20);
+    env.sb.require("same_weight_back_to_back_opposite", 20);
+    env.sb.require("two_ops_one_weight_one_cycle");
+  endtask
+
+  // |y| = THETA trains and |y| = THETA + 1 does not when the prediction was right
+  task theta_edge();
+    env.backend.p_misp = 0;
+    env.backend.commit_on = 0;
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    env.fetch.p_valid = 40;
+    env.run(2000);
+    env.backend.commit_on = 1;
+    env.run(3000);
+    env.backend.commit_on = 0;
+    for (int k = 0; k < 60; k++) begin
+      int v;
+      int guard = 0;
+      while (env.backend.live_q.size() == 0 || !env.backend.live_q[0].resolved) begin
+        env.step();
+        if (++guard > 500) $fatal(1, "TEST FAILED: no resolved branch at the head");
+      end
+      v = env.backend.live_q[0].y < 0 ? -env.backend.live_q[0].y : env.backend.live_q[0].y;
+      env.apb_write(REG_THETA, (k % 2 == 0 || v == 0) ? v : v - 1);
+      while (1) begin
+        env.backend.force_commit = 1;
+        env.step();
+        env.step();
+        if (env.backend.last_commit_cycle == env.cycle - 1) break;
+      end
+    end
+    env.sb.require("train_y_equals_theta", 20);
+    env.sb.require("no_train_y_theta_plus_one", 10);
+  endtask
+
+  // Two mispredictions in one cycle, older on either port, with and without the live range wrapped
+  task dual_misp();
+    env.backend.p_misp = 3;
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 400; k++) begin
+      int a;
+      int b;
+      env.run($urandom_range(5, 40));
+      a = env.backend.pick_unresolved(env.cycle + 1, 0, 30);
+      b = env.backend.pick_unresolved(env.cycle + 1, 0, 30);
+      if (a < 0 || b < 0 || a == b) continue;
+      env.backend.force_res.push_back('{env.backend.live_q[a].tag, !env.backend.live_q[a].d});
+      env.backend.force_res.push_back('{env.backend.live_q[b].tag, !env.backend.live_q[b].d});
+      env.step();
+      if (env.sb.count("dual_misp_wrapped_port0") >= 2 && env.sb.count("dual_misp_wrapped_port1") >= 2 &&
+          env.sb.count("dual_misp_older_port0") >= 8 && env.sb.count("dual_misp_older_port1") >= 8)
+        break;
+    end
+    env.sb.require("dual_misp_older_port0", 5);
+    env.sb.require("dual_misp_older_port1", 5);
+    env.sb.require("dual_misp_wrapped_port0");
+    env.sb.require("dual_misp_wrapped_port1");
+  endtask
+
+  task res_consecutive();
+    env.backend.p_misp = 2;
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 60; k++) begin
+      int a;
+      int b;
+      env.run($urandom_range(10, 40));
+      b = env.backend.pick_unresolved(env.cycle + 1, 6, 30);
+      if (b < 0) continue;
+      a = env.backend.pick_unresolved(env.cycle + 1, 0, b - 1);
+      if (a < 0) continue;
+      begin
+        int tag_a = env.backend.live_q[a].tag;
+        bit d_a = env.backend.live_q[a].d;
+        env.backend.force_res.push_back('{env.backend.live_q[b].tag, !env.backend.live_q[b].d});
+        env.step();
+        if (env.backend.index_of(tag_a) < 0) continue;
+        env.backend.force_res.push_back('{tag_a, $urandom_range(0, 1) ? !d_a : d_a});
+        env.step();
+      end
+    end
+    env.sb.require("misp_older_after_younger", 10);
+  endtask
+
+  task res_commit();
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 200; k++) begin
+      int guard = 0;
+      env.backend.commit_on = 0;
+      env.backend.resolve_on = 0;
+      until_live(3);
+      while (env.backend.live_q[0].resp_cycle >= env.cycle) env.step();
+      if (!env.backend.live_q[0].resolved) begin
+        pn_branch h = env.backend.live_q[0];
+        env.backend.force_res.push_back('{h.tag, (k % 2) ? !h.d : h.d});
+        env.backend.force_commit = 1;
+        if (k % 4 == 0 && env.backend.live_q[1].resolved && k % 2 == 0) env.backend.force_commit = 2;
+        env.step();
+      end
+      thaw();
+      env.run($urandom_range(2, 20));
+    end
+    env.sb.require("resolve_commit_same_cycle", 20);
+    env.sb.require("resolve_commit_same_cycle_misp", 20);
+  endtask
+
+  task redirect_flush();
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 60; k++) begin
+      int a;
+      env.run($urandom_range(10, 60));
+      a = env.backend.pick_unresolved(env.cycle + 1, 0, 20);
+      if (a < 0) continue;
+      env.backend.force_res.push_back('{env.backend.live_q[a].tag, !env.backend.live_q[a].d});
+      if (k % 3 == 0) begin
+        env.backend.force_sqa_valid = 1;
+        env.backend.force_sqa_tag = env.backend.live_q[0].tag;
+      end
+      env.backend.force_flush = 1;
+      env.step();
+    end
+    env.sb.require("flush_with_redirect", 40);
+    env.sb.require("flush_kills_p1", 20);
+  endtask
+
+  task redirect_noreq();
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 80; k++) begin
+      int a;
+      pn_block z;
+      env.fetch.p_corrected = 90;
+      env.run($urandom_range(10, 50));
+      a = env.backend.pick_unresolved(env.cycle + 1, 0, 20);
+      if (a < 0) continue;
+      env.backend.force_res.push_back('{env.backend.live_q[a].tag, !env.backend.live_q[a].d});
+      env.fetch.p_corrected = 0;
+      env.fetch.cur = null;
+      if (k % 2 == 0) begin
+        z = new();
+        z.addr = {$urandom, $urandom};
+        z.slot_valid = 0;
+        env.fetch.force_q.push_back(null);
+        env.fetch.force_q.push_back(z);
+      end
+      env.step();
+    end
+    env.fetch.p_corrected = 90;
+    env.sb.require("redirect_no_request", 40);
+    env.sb.require("zero_slot_after_redirect_no_request", 20);
+    env.sb.require("sr_checked_after_recovery", 20);
+  endtask
+
+  task ring_full_redirect();
+    env.fetch.p_corrected = 100;
+    for (int k = 0; k < 12; k++) begin
+      int a;
+      freeze();
+      env.backend.resolve_on = 1;
+      env.backend.delay_min = 200;
+      env.backend.delay_max = 400;
+      until_ring_full();
+      if (k % 4 == 3) a = env.backend.pick_unresolved(env.cycle + 1, cfg.ring - 2, cfg.ring - 1);
+      else a = env.backend.pick_unresolved(env.cycle + 1, 0, cfg.ring - 3);
+      if (a >= 0) begin
+        env.backend.force_res.push_back('{env.backend.live_q[a].tag, !env.backend.live_q[a].d});
+        env.step();
+      end
+      env.backend.delay_min = 1;
+      env.backend.delay_max = 24;
+      foreach (env.backend.live_q[i]) env.backend.live_q[i].due = env.cycle + $urandom_range(1, 20);
+      thaw();
+      env.run(150);
+    end
+    env.sb.require("redirect_ring_full", 8);
+    env.sb.require("redirect_ring_full_accepted", 5);
+  endtask
+
+  task ring_full_flush();
+    env.fetch.p_valid_on_flush = 100;
+    for (int k = 0; k < 8; k++) begin
+      freeze();
+      until_ring_full();
+      env.backend.force_flush = 1;
+      env.step();
+      thaw();
+      env.run(100);
+    end
+    env.sb.require("flush_ring_full", 8);
+  endtask
+
+  task flush_commit2();
+    env.backend.p_misp = 0;
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    env.fetch.p_valid = 100;
+    env.fetch.p_valid_on_flush = 0;
+    for (int k = 0; k < 60; k++) begin
+      env.backend.commit_on = 0;
+      until_live(6);
+      while (env.backend.live_q.size() >= 2 && !(env.backend.live_q[0].resolved && env.backend.live_q[1].resolved))
+        env.step();
+      while (!env.vif.cmt_ready) env.step();
+      env.backend.force_commit = 2;
+      env.backend.force_flush = 1;
+      env.step();
+      env.backend.commit_on = 1;
+      env.run($urandom_range(20, 60));
+    end
+    env.sb.require("flush_with_two_commits", 40);
+  endtask
+
+  task redirect_train_row();
+    env.apb_write(REG_THETA, 32'h1fff);
+    env.fetch.new_hot_pool(2);
+    env.fetch.p_hot = 100;
+    env.fetch.p_corrected = 100;
+    env.backend.p_misp = 30;
+    env.run(8000);
+    env.sb.require("redirect_request_training_same_row", 20);
+  endtask
+
+  task squash_after();
+    env.backend.p_sqa_pm = 80;
+    env.backend.flush_on = 0;
+    env.run(4000);
+    for (int k = 0; k < 120; k++) begin
+      int a;
+      int b;
+      env.run($urandom_range(5, 30));
+      a = env.backend.pick_unresolved(env.cycle + 1, 0, 20);
+      if (a < 0 || env.backend.live_q[a].misp_resolved) continue;
+      case (k % 3)
+        0: b = a;
+        1: b = env.backend.pick_unresolved(env.cycle + 1, 0, a - 1);
+        default: b = env.backend.pick_unresolved(env.cycle + 1, a + 1, 30);
+      endcase
+      if (b < 0) continue;
+      env.backend.force_sqa_valid = 1;
+      env.backend.force_sqa_tag = env.backend.live_q[a].tag;
+      env.backend.force_res.push_back('{env.backend.live_q[b].tag, !env.backend.live_q[b].d});
+      env.step();
+    end
+    env.sb.require("redirect_squash_after", 100);
+    env.sb.require("squash_after_with_misp_same", 10);
+    env.sb.require("squash_after_with_misp_older", 10);
+    env.sb.require("squash_after_with_misp_younger", 10);
+  endtask
+
+  // Every commit trains and retires at two a cycle while fetch keeps every
+  // sub-bank busy, so the lanes fall behind
+  task uq_full();
+    env.apb_write(REG_THETA, 32'h1fff);
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    env.backend.p_misp = 0;
+    env.fetch.p_valid = 100;
+    env.fetch.slot_weight = '{0, 0, 1};
+    env.fetch.new_hot_pool(64);
+    for (int k = 0; k < 24; k++) begin
+      int guard = 0;
+      env.backend.commit_on = 0;
+      env.backend.delay_min = 1;
+      env.backend.delay_max = 3;
+      until_ring_full();
+      env.run(10);
+      env.backend.commit_on = 1;
+      env.backend.p_commit = 100;
+      env.backend.p_commit2 = 100;
+      while (env.model.update_level() < cfg.uq - 1 && guard < 200) begin
+        env.step();
+        guard++;
+      end
+      if (env.model.update_level() >= cfg.uq - 1 && k % 2 == 0) begin
+        env.run($urandom_range(0, 3));
+        env.backend.force_flush = 1;
+        env.step();
+      end
+      env.run(100);
+    end
+    env.sb.require("retire_stall", 20);
+    env.sb.require("update_queue_full", 3);
+    env.sb.require("flush_update_queue_full", 2);
+  endtask
+
+  task ctrl_midtraffic();
+    env.fetch.p_valid = 95;
+    env.backend.p_taken = 90;
+    for (int k = 0; k < 200; k++) begin
+      env.run($urandom_range(5, 60));
+      if (k % 2 == 0) env.apb_write(REG_CTRL, !env.model.enable);
+      else env.apb_write(REG_THETA, $urandom_range(0, 3) == 0 ? $urandom_range(0, 8191) : $urandom_range(0, 200));
+    end
+    env.apb_write(REG_CTRL, 1);
+    env.run(500);
+    env.sb.require("enable_changed", 50);
+    env.sb.require("theta_changed", 50);
+    env.sb.require("predict_disabled", 50);
+    env.sb.require("commit_disabled", 20);
+  endtask
+
+  task reset_midtraffic();
+    env.backend.p_misp = 25;
+    env.backend.p_sqa_pm = 30;
+    for (int k = 0; k < 6; k++) begin
+      bit [31:0] v;
+      env.run($urandom_range(200, 1500));
+      if (k % 2 == 1) begin
+        int guard = 0;
+        while (!env.model.last_redirect && guard < 2000) begin
+          env.step();
+          guard++;
+        end
+      end
+      env.apb.add(0, REG_STATUS);
+      env.reset_pulse($urandom_range(1, 4));
+      env.fetch.p_valid = 100;
+      env.wait_ready();
+      env.fetch.p_valid = 85;
+      env.apb_read(REG_CTRL, v);
+    end
+    env.sb.require("apb_first_cycle_after_reset", 5);
+    env.sb.require("request_first_after_sweep", 5);
+  endtask
+
+  task apb_regs();
+    bit [31:0] v;
+    bit [11:0] bad[6] = '{12'h020, 12'h024, 12'hffc, 12'h001, 12'h006, 12'h803};
+    env.read_all_registers();
+    env.apb_write(REG_CTRL, 32'hffff_fffe);
+    env.apb_read(REG_CTRL, v);
+    env.apb_write(REG_CTRL, 32'hffff_ffff);
+    env.apb_read(REG_CTRL, v);
+    env.apb_write(REG_THETA, 32'hffff_ffff);
+    env.apb_read(REG_THETA, v);
+    env.apb_write(REG_THETA, 32'd73);
+    env.apb_write(REG_STATUS, 32'hffff_ffff);
+    env.apb_write(REG_CONFIG, 32'h0);
+    env.read_all_registers();
+    foreach (bad[k]) begin
+      env.apb_write(bad[k], 32'hffff_ffff);
+      env.apb_read(bad[k], v);
+    end
+    env.read_all_registers();
+    env.run(3000);
+    env.drain();
+    env.read_all_registers();
+    env.fetch.stop = 0;
+    env.backend.sqa_on = 1;
+    env.backend.flush_on = 1;
+    env.backend.p_commit = 85;
+    env.backend.p_commit2 = 50;
+    env.backend.delay_max = 24;
+    for (int k = 0; k < 40; k++) begin
+      env.run($urandom_range(1, 30));
+      env.apb_write(REG_NPRED + 12'(4 * $urandom_range(0, 3)), $urandom);
+    end
+    env.drain();
+    env.read_all_registers();
+    env.sb.require("apb_bad_write", 6);
+    env.sb.require("apb_bad_read", 6);
+    env.sb.require("apb_read_only_write", 2);
+    env.sb.require("counter_read_exact", 12);
+    env.sb.require("counter_event_lost_to_write", 2);
+    env.sb.require("status_read_in_sweep");
+  endtask
+
+  // Hand-worked cases at H = 3 on a model of its own
+  task model_selftest();
+    pn_cfg h3_cfg = new(3, 3, 3, 2);
+    pn_scoreboard sb = env.sb;
+    pn_model m = new(h3_cfg, sb);
+    pn_pending_block p = new();
+    int w[];
+    sb.check(h3_cfg.theta_reset == 19, "model: THETA at H=3");
+    m.wt[1][1] = -128;
+    m.wt[2][1] = 5;
+    m.wt[3][1] = -3;
+    m.wt[0][2] = 10;
+    p.slot_valid = 2'b11;
+    p.row = '{1, 2};
+    p.w0 = new[4];
+    p.w1 = new[4];
+    foreach (p.w0[j]) begin
+      p.w0[j] = m.wt[j][1];
+      p.w1[j] = m.wt[j][2];
+    end
+    p.enable = 0;
+    m.predict(p, 1);
+    sb.check(m.exp_next.answered == 2'b11 && m.exp_next.taken == 2'b00, "model: disabled block answers both slots");
+    sb.check(m.exp_next.y[0] == 0, "model: y of slot 0");
+    // SR after slot 0 with d = 0: SR[3] = 0 + ~(-128) = 127, SR[2] = ~5 = -6, SR[1] = ~(-3) = 2
+    sb.check(m.exp_next.y[1] == 137, "model: y of slot 1 chains on slot 0", $sformatf("%0d", m.exp_next.y[1]));
+    sb.check(m.sr[3] == -7 && m.sr[2] == 1 && m.sr[1] == -1, "model: SR after slot 1",
+             $sformatf("%0d %0d %0d", m.sr[1], m.sr[2], m.sr[3]));
+    sb.check(m.ring_q.size() == 2 && m.ring_q[1].tag == 1, "model: tags");
+    // Restore after slot 0 flipped to taken: SR[3] = -128, SR[2] = 5, SR[1] = -3
+    m.restore(0, 0);
+    sb.check(m.sr[3] == -128 && m.sr[2] == 5 && m.sr[1] == -3 && m.sg == 3'b001, "model: restore after slot 0");
+    // Training of slot 0 committed taken with the path at row 0 and G zero
+    m.ring_q = m.ring_q[0:0];
+    m.theta = 19;
+    m.enable = 1;
+    begin
+      pn_sample_t s = '{default: 0};
+      s.cmt_taken = 2'b01;
+      s.cmt_tag = 0;
+      m.do_commits(s, 10, 1);
+    end
+    sb.check(m.pushed == 1, "model: mispredicted commit trains");
+    sb.check(m.uq_arr[0].row[0] == 1 && m.uq_arr[0].inc[0] == 1 && m.uq_arr[0].row[3] == 0 && m.uq_arr[0].inc[3] == 0,
+             "model: training ops");
+    sb.check(m.path[1] == 1 && m.g == 3'b001 && m.r[3] == -128, "model: path, G and R after commit");
+    begin
+      pn_sample_t s = '{default: 0};
+      s.op_done[0*4+0] = 1;
+      s.op_done[3*4+0] = 1;
+      m.apply_reports(s, 12);
+    end
+    sb.check(m.wt[0][1] == 1 && m.wt[3][0] == -1, "model: reported ops applied");
+    sb.check(sat_step(127, 1) == 127 && sat_step(-128, 0) == -128 && ones_neg(-128) == 127, "model: saturation and negation");
+    sb.check(h3_cfg.pc_row(39'h0) == 0, "model: row hash of zero");
+    sb.check(cfg.pc_row(39'h7f_ffff_ffff) == (10'h3ff ^ 10'h3ff ^ 10'h3ff ^ 10'h0ff), "model: row hash fields");
+    env.run(10);
+  endtask
+endclass
