@@ -1,0 +1,166 @@
+// Assertions on the weight store, bound into every pn_wgt.
+
+module pn_wgt_chk #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4
+) (
+    clk,
+    rst_n,
+    pn_req_rvalid_p0,
+    pn_wgt_sweep,
+    pn_trn_op_valid,
+    pn_trn_op_row,
+    pn_trn_op_entry,
+    pn_wgt_op_take,
+    pn_wgt_op_done
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "pn_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  // Quiet cycles within which a taken op must be reported.
+  localparam integer REPORT_BOUND = 96;
+  localparam integer AGE_W = 8;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [1:0] pn_req_rvalid_p0;
+  input logic pn_wgt_sweep;
+  input logic [2*BANKS-1:0] pn_trn_op_valid;
+  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [2*BANKS-1:0] pn_wgt_op_take;
+  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+
+  // CLEAR SWEEP
+  logic [SUBROW_W:0] sweep_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sweep_cycles <= '0;
+    else if (pn_wgt_sweep) sweep_cycles <= sweep_cycles + 1'b1;
+  end
+
+  a_sweep_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pn_wgt_sweep && sweep_cycles == (SUBROW_W + 1)'(SUBROWS - 1) |=> !pn_wgt_sweep);
+
+  a_sweep_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !pn_wgt_sweep |-> sweep_cycles == (SUBROW_W + 1)'(SUBROWS));
+
+  a_sweep_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !pn_wgt_sweep |=> !pn_wgt_sweep);
+
+  a_no_take_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_wgt_sweep |-> pn_wgt_op_take == '0);
+
+  // LANES
+  wire quiet = (pn_req_rvalid_p0 == 2'b00);
+
+  genvar j;
+  generate
+    for (j = 0; j < BANKS; j = j + 1) begin : g_lane
+      wire [1:0] take = pn_wgt_op_take[2*j+:2];
+      wire [1:0] offered = pn_trn_op_valid[2*j+:2];
+      wire [UQ-1:0] done = pn_wgt_op_done[j*UQ+:UQ];
+      wire [UQ_W-1:0] entry0 = pn_trn_op_entry[(2*j)*UQ_W+:UQ_W];
+      wire [UQ_W-1:0] entry1 = pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W];
+      wire [LOG2N-1:0] row0 = pn_trn_op_row[(2*j)*LOG2N+:LOG2N];
+      wire [LOG2N-1:0] row1 = pn_trn_op_row[(2*j+1)*LOG2N+:LOG2N];
+      wire [UQ-1:0] taken_now = (take[0] ? (UQ'(1) << entry0) : '0) |
+          (take[1] ? (UQ'(1) << entry1) : '0);
+
+      logic [UQ-1:0] outstanding;
+      logic [LOG2N-1:0] op_row[UQ];
+      logic [31:0] op_order[UQ];
+      logic [31:0] takes;
+      logic [AGE_W-1:0] age[UQ];
+      logic order_broken;
+      logic too_old;
+
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          outstanding <= '0;
+          takes <= '0;
+          for (int q = 0; q < UQ; q++) age[q] <= '0;
+        end else begin
+          outstanding <= (outstanding | taken_now) & ~done;
+          takes <= takes + 32'(take[0]) + 32'(take[1]);
+          if (take[0]) begin
+            op_row[entry0]   <= row0;
+            op_order[entry0] <= takes;
+          end
+          if (take[1]) begin
+            op_row[entry1]   <= row1;
+            op_order[entry1] <= takes + 1;
+          end
+          for (int q = 0; q < UQ; q++) begin
+            if (!outstanding[q] || !quiet) age[q] <= '0;
+            else if (age[q] != '1) age[q] <= age[q] + 1'b1;
+          end
+        end
+      end
+
+      // An op reported while an older op on its weight stays unreported breaks
+      // the commit order of that weight.
+      always_comb begin
+        order_broken = 1'b0;
+        too_old = 1'b0;
+        for (int q = 0; q < UQ; q++) begin
+          if (outstanding[q] && age[q] >= AGE_W'(REPORT_BOUND)) too_old = 1'b1;
+          for (int p = 0; p < UQ; p++) begin
+            if (done[q] && outstanding[q] && outstanding[p] && !done[p] && p != q &&
+                op_row[p] == op_row[q] && op_order[p] < op_order[q])
+              order_broken = 1'b1;
+          end
+          if (done[q] && taken_now[q] && outstanding != '0) begin
+            for (int p = 0; p < UQ; p++) begin
+              if (outstanding[p] && !done[p] && op_row[p] == (q == entry1 && take[1] ? row1 : row0))
+                order_broken = 1'b1;
+            end
+          end
+        end
+      end
+
+      a_take_pair :
+      assert property (@(posedge clk) disable iff (!rst_n) take[1] |-> take[0]);
+
+      a_take_offered :
+      assert property (@(posedge clk) disable iff (!rst_n) (take & ~offered) == 2'b00);
+
+      a_take_new :
+      assert property (@(posedge clk) disable iff (!rst_n) (taken_now & outstanding) == '0);
+
+      a_done_taken :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          (done & ~(outstanding | taken_now)) == '0);
+
+      a_done_bound :
+      assert property (@(posedge clk) disable iff (!rst_n) !too_old);
+
+      a_weight_order :
+      assert property (@(posedge clk) disable iff (!rst_n) !order_broken);
+    end
+  endgenerate
+
+endmodule
+
+bind pn_wgt pn_wgt_chk #(
+    .H     (H),
+    .LOG2N (LOG2N),
+    .RING_W(RING_W),
+    .UQ_W  (UQ_W)
+) u_pn_wgt_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pn_req_rvalid_p0(pn_req_rvalid_p0),
+    .pn_wgt_sweep    (pn_wgt_sweep),
+    .pn_trn_op_valid (pn_trn_op_valid),
+    .pn_trn_op_row   (pn_trn_op_row),
+    .pn_trn_op_entry (pn_trn_op_entry),
+    .pn_wgt_op_take  (pn_wgt_op_take),
+    .pn_wgt_op_done  (pn_wgt_op_done)
+);

@@ -1,0 +1,601 @@
+// Unit testbench of the weight store against a plain weight array and an update queue model.
+
+module tb_wgt;
+
+  parameter integer H = 31;
+  parameter integer LOG2N = 10;
+  parameter integer RING_W = 6;
+  parameter integer UQ_W = 4;
+  parameter integer LANE_ENTRIES = 8;
+
+  localparam integer WGT_W = 8;
+  localparam integer BANKS = H + 1;
+  localparam integer NROWS = 1 << LOG2N;
+  localparam integer SUBROWS = NROWS / 4;
+  localparam integer ROWW_W = BANKS * WGT_W;
+  localparam integer UQ = 1 << UQ_W;
+  localparam integer WGT_MAX = 127;
+  localparam integer WGT_MIN = -128;
+  localparam integer DRAIN_LIMIT = 4000;
+
+  typedef enum int {
+    MODE_RANDOM,
+    MODE_OPPOSITE,
+    MODE_SATURATE,
+    MODE_PAIRS,
+    MODE_LOOP,
+    MODE_PROGRAM
+  } mode_t;
+
+  // DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic [1:0] pn_req_rvalid_p0 = '0;
+  logic [2*LOG2N-1:0] pn_req_row_p0 = '0;
+  logic [2*BANKS-1:0] pn_trn_op_valid = '0;
+  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row = '0;
+  logic [2*BANKS-1:0] pn_trn_op_inc = '0;
+  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry = '0;
+  wire [2*ROWW_W-1:0] pn_wgt_w_p1;
+  wire pn_wgt_sweep;
+  wire [2*BANKS-1:0] pn_wgt_op_take;
+  wire [BANKS*UQ-1:0] pn_wgt_op_done;
+
+  pn_wgt #(
+      .H           (H),
+      .LOG2N       (LOG2N),
+      .RING_W      (RING_W),
+      .UQ_W        (UQ_W),
+      .LANE_ENTRIES(LANE_ENTRIES)
+  ) u_dut (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .pn_req_rvalid_p0(pn_req_rvalid_p0),
+      .pn_req_row_p0   (pn_req_row_p0),
+      .pn_wgt_w_p1     (pn_wgt_w_p1),
+      .pn_wgt_sweep    (pn_wgt_sweep),
+      .pn_trn_op_valid (pn_trn_op_valid),
+      .pn_trn_op_row   (pn_trn_op_row),
+      .pn_trn_op_inc   (pn_trn_op_inc),
+      .pn_trn_op_entry (pn_trn_op_entry),
+      .pn_wgt_op_take  (pn_wgt_op_take),
+      .pn_wgt_op_done  (pn_wgt_op_done)
+  );
+
+  always #1 clk = ~clk;
+
+  // WEIGHT MODEL
+  class weight_model;
+    int w[BANKS][NROWS];
+
+    function void clear();
+      foreach (w[j, r]) w[j][r] = 0;
+    endfunction
+
+    function void apply(int bank, int row, bit inc);
+      if (inc) begin
+        if (w[bank][row] < WGT_MAX) w[bank][row]++;
+      end else begin
+        if (w[bank][row] > WGT_MIN) w[bank][row]--;
+      end
+    endfunction
+  endclass
+
+  // UPDATE QUEUE MODEL
+  class update_queue;
+    int row[UQ][BANKS];
+    bit inc[UQ][BANKS];
+    bit taken[UQ][BANKS];
+    bit done[UQ][BANKS];
+    int head;
+    int count;
+    int column[BANKS];  // age of the lane's oldest op not taken
+    longint pushed;
+    longint freed;
+
+    function void clear();
+      head  = 0;
+      count = 0;
+      foreach (column[j]) column[j] = 0;
+    endfunction
+
+    function int entry_at(int age);
+      return (head + age) % UQ;
+    endfunction
+
+    function int age_of(int entry);
+      return (entry - head + UQ) % UQ;
+    endfunction
+
+    function void push(int rows[BANKS], bit incs[BANKS]);
+      int q = entry_at(count);
+      for (int j = 0; j < BANKS; j++) begin
+        row[q][j]   = rows[j];
+        inc[q][j]   = incs[j];
+        taken[q][j] = 1'b0;
+        done[q][j]  = 1'b0;
+      end
+      count++;
+      pushed++;
+    endfunction
+
+    function void free_done();
+      bit all_done;
+      while (count > 0) begin
+        all_done = 1'b1;
+        for (int j = 0; j < BANKS; j++) all_done &= done[head][j];
+        if (!all_done) break;
+        head = (head + 1) % UQ;
+        count--;
+        freed++;
+        for (int j = 0; j < BANKS; j++) column[j]--;
+      end
+    endfunction
+
+    function bit idle();
+      return count == 0;
+    endfunction
+  endclass
+
+  // PROGRAM MODEL
+  // Branch rows of a program made of loops run one after another, each with a
+  // body of a few branches and a trip count.
+  class branch_stream;
+    int rows[];
+    int first[];
+    int length[];
+    int trips[];
+    int loop_index;
+    int body_pos;
+    int trip;
+
+    function void build(int loops, int body_max, int trip_max);
+      int total = 0;
+      first  = new[loops];
+      length = new[loops];
+      trips  = new[loops];
+      for (int k = 0; k < loops; k++) begin
+        first[k]  = total;
+        length[k] = $urandom_range(body_max, 1);
+        trips[k]  = $urandom_range(trip_max, 2);
+        total += length[k];
+      end
+      rows = new[total];
+      foreach (rows[n]) rows[n] = $urandom_range(NROWS - 1);
+      loop_index = 0;
+      body_pos = 0;
+      trip = 0;
+    endfunction
+
+    function void copy_from(branch_stream other);
+      rows = other.rows;
+      first = other.first;
+      length = other.length;
+      trips = other.trips;
+      loop_index = other.loop_index;
+      body_pos = other.body_pos;
+      trip = other.trip;
+    endfunction
+
+    function int next();
+      int row = rows[first[loop_index]+body_pos];
+      body_pos++;
+      if (body_pos == length[loop_index]) begin
+        body_pos = 0;
+        trip++;
+        if (trip == trips[loop_index]) begin
+          trip = 0;
+          loop_index = (loop_index + 1) % first.size();
+        end
+      end
+      return row;
+    endfunction
+  endclass
+
+  // STIMULUS
+  class stimulus;
+    mode_t mode;
+    int hot[BANKS][8];  // rows the ops and reads favour
+    int loop_row[2];
+
+    function void pick_hot();
+      foreach (hot[j, k]) hot[j][k] = $urandom_range(NROWS - 1);
+    endfunction
+
+    function int op_row_of(int bank);
+      case (mode)
+        MODE_OPPOSITE: return hot[bank][0];
+        MODE_SATURATE: return hot[bank][$urandom_range(1)];
+        MODE_LOOP: begin
+          // rows of the loop's sub-banks other than the loop rows, plus the loop rows
+          int r = hot[bank][$urandom_range(7)];
+          int s = $urandom_range(1);
+          if ($urandom_range(3) == 0) return loop_row[s];
+          return (r & ~3) | (loop_row[s] & 3);
+        end
+        default: begin
+          if ($urandom_range(9) < 8) return hot[bank][$urandom_range(7)];
+          return $urandom_range(NROWS - 1);
+        end
+      endcase
+    endfunction
+
+    function bit op_inc_of(int bank, int n);
+      case (mode)
+        MODE_OPPOSITE: return ((n / (1 + bank % 3)) % 2) == 0;
+        MODE_SATURATE: return n < 300;
+        default: return $urandom_range(1);
+      endcase
+    endfunction
+
+    function void request(output bit [1:0] valid, output int row0, output int row1, input int n);
+      int pattern;
+      valid = 2'b00;
+      row0  = 0;
+      row1  = 0;
+      case (mode)
+        MODE_LOOP: begin
+          valid = 2'b11;
+          row0  = loop_row[0];
+          row1  = loop_row[1];
+          return;
+        end
+        MODE_PAIRS: begin
+          // every ordered pair of sub-banks, one slot and no slot in turn
+          pattern = n % 14;
+          if (pattern < 12) begin
+            valid = 2'b11;
+            row0  = ($urandom_range(NROWS - 1) & ~3) | (pattern / 3);
+            row1  = ($urandom_range(NROWS - 1) & ~3) | ((pattern / 3 + 1 + pattern % 3) % 4);
+          end else if (pattern == 12) begin
+            valid = 2'b01;
+            row0  = $urandom_range(NROWS - 1);
+          end
+          if ($urandom_range(1))
+            row0 = (hot[$urandom_range(BANKS-1)][$urandom_range(7)] & ~3) | (row0 & 3);
+          return;
+        end
+        default: begin
+          valid[0] = $urandom_range(9) != 0;
+          valid[1] = valid[0] & ($urandom_range(2) == 0);
+          row0 = ($urandom_range(1)) ? hot[$urandom_range(BANKS-1)][$urandom_range(7)] :
+              $urandom_range(NROWS - 1);
+          row1 = ($urandom_range(1)) ? hot[$urandom_range(BANKS-1)][$urandom_range(7)] :
+              $urandom_range(NROWS - 1);
+          if ((row1 & 3) == (row0 & 3)) row1 = row1 ^ 1;
+        end
+      endcase
+    endfunction
+  endclass
+
+  weight_model model;
+  update_queue queue;
+  stimulus stim;
+
+  longint checks;
+  longint errors;
+  longint cycle;
+  longint stall_cycles;
+  longint commit_cycles;
+  int expect_w[2][BANKS];
+  bit [1:0] expect_valid;
+  bit requests_on;
+  bit pushes_on;
+  int push_rate;  // updates offered a cycle, 0..2
+  int update_n;
+
+  task automatic fail(string text);
+    errors++;
+    $error("cycle %0d: %s", cycle, text);
+    if (errors > 20) $fatal(1, "too many errors");
+  endtask
+
+  // ONE CYCLE
+  // Inputs change just after the rising edge; outputs are sampled at the falling edge.
+  task automatic step_cycle();
+    bit [1:0] next_valid;
+    int next_row0;
+    int next_row1;
+    int reports_j[$];
+    int reports_q[$];
+    int reports_age[$];
+    int rows[BANKS];
+    bit incs[BANKS];
+    int offered;
+
+    @(negedge clk);
+    cycle++;
+
+    // prediction weights of last cycle's request
+    for (int s = 0; s < 2; s++) begin
+      if (expect_valid[s]) begin
+        for (int j = 0; j < BANKS; j++) begin
+          logic [WGT_W-1:0] seen;
+          seen = pn_wgt_w_p1[s*ROWW_W+j*WGT_W+:WGT_W];
+          checks++;
+          if (seen !== WGT_W'(expect_w[s][j]))
+            fail($sformatf(
+                 "slot %0d bank %0d: weight %0d, expected %0d", s, j, $signed(seen), expect_w[s][j]
+                 ));
+        end
+      end
+    end
+
+    // this cycle's request sees every op reported up to the last cycle
+    expect_valid = pn_req_rvalid_p0;
+    for (int s = 0; s < 2; s++) begin
+      if (pn_req_rvalid_p0[s]) begin
+        for (int j = 0; j < BANKS; j++) expect_w[s][j] = model.w[j][pn_req_row_p0[s*LOG2N+:LOG2N]];
+      end
+    end
+
+    // takes
+    for (int j = 0; j < BANKS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (pn_wgt_op_take[2*j+k]) begin
+          checks++;
+          if (!pn_trn_op_valid[2*j+k]) fail($sformatf("lane %0d takes op %0d not offered", j, k));
+          if (k == 1 && !pn_wgt_op_take[2*j]) fail($sformatf("lane %0d takes op 1 alone", j));
+          queue.taken[queue.entry_at(queue.column[j]+k)][j] = 1'b1;
+        end
+      end
+    end
+
+    // reports, applied oldest first
+    for (int j = 0; j < BANKS; j++) begin
+      for (int q = 0; q < UQ; q++) begin
+        if (pn_wgt_op_done[j*UQ+q]) begin
+          checks++;
+          if (queue.age_of(q) >= queue.count)
+            fail($sformatf("lane %0d reports free entry %0d", j, q));
+          else if (!queue.taken[q][j])
+            fail($sformatf("lane %0d reports entry %0d not taken", j, q));
+          else if (queue.done[q][j]) fail($sformatf("lane %0d reports entry %0d twice", j, q));
+          else begin
+            reports_j.push_back(j);
+            reports_q.push_back(q);
+            reports_age.push_back(queue.age_of(q));
+          end
+        end
+      end
+    end
+    for (int age = 0; age < UQ; age++) begin
+      foreach (reports_j[n]) begin
+        if (reports_age[n] == age) begin
+          model.apply(reports_j[n], queue.row[reports_q[n]][reports_j[n]],
+                      queue.inc[reports_q[n]][reports_j[n]]);
+          queue.done[reports_q[n]][reports_j[n]] = 1'b1;
+        end
+      end
+    end
+
+    for (int j = 0; j < BANKS; j++) queue.column[j] += pn_wgt_op_take[2*j] + pn_wgt_op_take[2*j+1];
+    queue.free_done();
+
+    // commits push updates while the queue has room for two
+    offered = pushes_on ? push_rate : 0;
+    if (stim.mode == MODE_PROGRAM) begin
+      if (pushes_on && !pn_wgt_sweep) program_cycle(next_valid, next_row0, next_row1);
+      else next_valid = 2'b00;
+    end else begin
+      if (offered > 0 && !pn_wgt_sweep) begin
+        commit_cycles++;
+        if (UQ - queue.count < 2) stall_cycles++;
+        else begin
+          for (int u = 0; u < offered; u++) begin
+            for (int j = 0; j < BANKS; j++) begin
+              rows[j] = stim.op_row_of(j);
+              incs[j] = stim.op_inc_of(j, update_n);
+            end
+            queue.push(rows, incs);
+            update_n++;
+          end
+        end
+      end
+      if (requests_on && !pn_wgt_sweep) stim.request(next_valid, next_row0, next_row1, int'(cycle));
+      else next_valid = 2'b00;
+    end
+
+    @(posedge clk);
+    pn_req_rvalid_p0 <= next_valid;
+    pn_req_row_p0 <= {LOG2N'(next_row1), LOG2N'(next_row0)};
+    for (int j = 0; j < BANKS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        int q = queue.entry_at(queue.column[j] + k);
+        pn_trn_op_valid[2*j+k] <= (queue.column[j] + k) < queue.count;
+        pn_trn_op_row[(2*j+k)*LOG2N+:LOG2N] <= LOG2N'(queue.row[q][j]);
+        pn_trn_op_inc[2*j+k] <= queue.inc[q][j];
+        pn_trn_op_entry[(2*j+k)*UQ_W+:UQ_W] <= UQ_W'(q);
+      end
+    end
+  endtask
+
+  branch_stream fetch_stream;
+  branch_stream commit_stream;
+  int path[BANKS];
+  int program_rate;  // branches a cycle, in tenths
+  int program_train;  // percent of commits that train
+
+  // Fetch runs a fixed distance ahead of commit on the same branch stream and
+  // pauses with it, as a full ring would make it.
+  task automatic program_cycle(output bit [1:0] valid, output int row0, output int row1);
+    int branches;
+    int rows[BANKS];
+    bit incs[BANKS];
+    branches = (int'($urandom_range(9)) < program_rate - 10) ?
+        2 : (int'($urandom_range(9)) < program_rate) ? 1 : 0;
+    valid = 2'b00;
+    row0 = 0;
+    row1 = 0;
+    if (branches == 0) return;
+    commit_cycles++;
+    if (UQ - queue.count < 2) begin
+      stall_cycles++;
+      return;
+    end
+    valid[0] = 1'b1;
+    row0 = fetch_stream.next();
+    if (branches == 2) begin
+      valid[1] = 1'b1;
+      row1 = fetch_stream.next();
+      if ((row1 & 3) == (row0 & 3)) row1 = row1 ^ 1;
+    end
+    for (int c = 0; c < branches; c++) begin
+      rows[0] = commit_stream.next();
+      incs[0] = $urandom_range(1);
+      for (int j = 1; j < BANKS; j++) begin
+        rows[j] = path[j];
+        incs[j] = $urandom_range(1);
+      end
+      if ($urandom_range(99) < program_train) queue.push(rows, incs);
+      for (int j = BANKS - 1; j > 1; j--) path[j] = path[j-1];
+      path[1] = rows[0];
+    end
+  endtask
+
+  task automatic run_cycles(int n);
+    repeat (n) step_cycle();
+  endtask
+
+  // Stops requests and pushes, then counts the cycles until every op is reported.
+  task automatic drain(string what, output int cycles);
+    pushes_on = 1'b0;
+    requests_on = 1'b0;
+    cycles = 0;
+    while (!queue.idle()) begin
+      step_cycle();
+      cycles++;
+      if (cycles > DRAIN_LIMIT) begin
+        fail($sformatf("%s: %0d updates still queued after %0d cycles", what, queue.count, cycles));
+        return;
+      end
+    end
+    checks++;
+  endtask
+
+  task automatic reset_and_sweep();
+    int sweep_cycles;
+    rst_n <= 1'b0;
+    expect_valid = 2'b00;
+    pn_req_rvalid_p0 <= '0;
+    pn_trn_op_valid  <= '0;
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    model.clear();
+    queue.clear();
+    sweep_cycles = 0;
+    @(negedge clk);
+    while (pn_wgt_sweep) begin
+      sweep_cycles++;
+      @(negedge clk);
+    end
+    checks++;
+    if (sweep_cycles != SUBROWS) fail($sformatf("sweep took %0d cycles", sweep_cycles));
+  endtask
+
+  initial begin
+    int cycles;
+    int loop_wait;
+    int body_max;
+    int program_cycles;
+    model = new();
+    queue = new();
+    stim  = new();
+    model.clear();
+    queue.clear();
+    stim.pick_hot();
+
+    reset_and_sweep();
+
+    // random ops on hot rows with random requests
+    stim.mode   = MODE_RANDOM;
+    requests_on = 1'b1;
+    pushes_on   = 1'b1;
+    push_rate   = 2;
+    run_cycles(3000);
+    push_rate = 1;
+    run_cycles(1000);
+    drain("random", cycles);
+
+    // runs of opposite signs on one weight per bank
+    stim.mode = MODE_OPPOSITE;
+    update_n = 0;
+    requests_on = 1'b1;
+    pushes_on = 1'b1;
+    push_rate = 2;
+    run_cycles(1500);
+    drain("opposite", cycles);
+
+    // saturation at both ends, pushed further
+    stim.mode = MODE_SATURATE;
+    update_n = 0;
+    requests_on = 1'b1;
+    pushes_on = 1'b1;
+    push_rate = 1;
+    while (update_n < 600) step_cycle();
+    drain("saturate", cycles);
+
+    // every sub-bank pair
+    stim.mode = MODE_PAIRS;
+    stim.pick_hot();
+    requests_on = 1'b1;
+    pushes_on   = 1'b1;
+    push_rate   = 2;
+    run_cycles(2000);
+    drain("pairs", cycles);
+
+    // one-block loop holding two sub-banks while lanes need other rows there
+    stim.mode = MODE_LOOP;
+    stim.loop_row[0] = $urandom_range(NROWS - 1);
+    stim.loop_row[1] = ($urandom_range(NROWS - 1) & ~3) | (((stim.loop_row[0] & 3) + 1) % 4);
+    requests_on = 1'b1;
+    pushes_on = 1'b1;
+    push_rate = 2;
+    run_cycles(1000);
+    drain("loop", loop_wait);
+    $display("loop: every op reported %0d cycles after requests stopped", loop_wait);
+
+    // reset in mid-traffic
+    stim.mode   = MODE_RANDOM;
+    requests_on = 1'b1;
+    pushes_on   = 1'b1;
+    push_rate   = 2;
+    run_cycles(500);
+    reset_and_sweep();
+    run_cycles(1500);
+    drain("after reset", cycles);
+
+    // loop nest traffic for the retire stall figure
+    if (!$value$plusargs("rate=%d", program_rate)) program_rate = 13;
+    if (!$value$plusargs("train=%d", program_train)) program_train = 100;
+    if (!$value$plusargs("body=%d", body_max)) body_max = 8;
+    if (!$value$plusargs("program=%d", program_cycles)) program_cycles = 20000;
+    stim.mode = MODE_PROGRAM;
+    commit_stream = new();
+    fetch_stream = new();
+    commit_stream.build(24, body_max, 48);
+    fetch_stream.copy_from(commit_stream);
+    repeat (40) void'(fetch_stream.next());
+    foreach (path[j]) path[j] = 0;
+    stall_cycles = 0;
+    commit_cycles = 0;
+    requests_on = 1'b1;
+    pushes_on = 1'b1;
+    run_cycles(program_cycles);
+    $display(
+        "program: %0d stall cycles in %0d, %0d lane entries, %0d.%0d branches a cycle, %0d%% train, bodies up to %0d",
+        stall_cycles, program_cycles, LANE_ENTRIES, program_rate / 10, program_rate % 10,
+        program_train, body_max);
+    drain("program", cycles);
+
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);
+    $finish;
+  end
+
+  initial begin
+    #4000000;
+    $fatal(1, "timeout");
+  end
+
+endmodule
