@@ -44,6 +44,10 @@ TESTS += reset_midtraffic
 reset_midtraffic_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 22 +TEST=reset_midtraffic
 TESTS += apb_regs
 apb_regs_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 23 +TEST=apb_regs
+TESTS += one_block_loop
+one_block_loop_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 31 +TEST=one_block_loop
+TESTS += stale_events
+stale_events_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 32 +TEST=stale_events
 TESTS += model_selftest
 model_selftest_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 24 +TEST=model_selftest
 TESTS += random_start

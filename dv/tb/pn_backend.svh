@@ -45,6 +45,8 @@ class pn_backend;
   int             force_sqa_tag;
   bit             force_flush;
   int             force_commit = -1;
+  int             stale_tag = -1;       // a resolution or squash-after of a tag that is not live
+  bit             stale_sqa;
 
   pn_branch       live_q[$];
   bit             cmt_pending;
@@ -54,6 +56,8 @@ class pn_backend;
   int             n_flush;
   int             n_commit;
   int             n_forced_dropped;
+  int             n_stale;
+  longint         commit_latency[$];    // acceptance of the block to commit
   longint         last_commit_cycle;
 
   function new(pn_cfg cfg, pn_fetch fetch);
@@ -136,6 +140,8 @@ class pn_backend;
     if (s.cmt_valid[0] && s.cmt_ready) begin
       ncmt = s.cmt_valid[1] ? 2 : 1;
       last_commit_cycle = s.cycle;
+      for (int k = 0; k < ncmt && k < live_q.size(); k++)
+        if (live_q[k].blk != null) commit_latency.push_back(s.cycle - live_q[k].blk.accept_cycle);
     end
     if (s.flush) begin
       n_flush++;
@@ -203,6 +209,20 @@ class pn_backend;
       d.sqa_valid = 1;
       d.sqa_tag = 6'(live_q[sqa_i].tag);
       if (w < 0 || sqa_i < w) w = sqa_i;
+    end
+    if (stale_tag >= 0) begin
+      if (stale_sqa && !d.sqa_valid) begin
+        d.sqa_valid = 1;
+        d.sqa_tag = 6'(stale_tag);
+        n_stale++;
+      end else if (!d.res_valid[1]) begin
+        int p = d.res_valid[0] ? 1 : 0;
+        d.res_valid[p] = 1;
+        d.res_tag[p] = 6'(stale_tag);
+        d.res_taken[p] = 1'($urandom);
+        n_stale++;
+      end
+      stale_tag = -1;
     end
     redirect_planned = w >= 0 && !d.flush;
 

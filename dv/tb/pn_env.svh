@@ -11,9 +11,18 @@ class pn_env;
   longint           max_cycles = 200000;
   longint           reset_until = -1;
   int               stall_limit = 3000;
+  int               proto_expected;     // protocol errors a test injects on purpose
   bit               rst_low;
   int               rst_action;         // 1 assert, 2 release, in the middle of the next cycle
   pn_drive_t        drv;
+
+  // RUN STATISTICS
+  longint           n_cycles;
+  longint           n_offered_not_ready;
+  longint           n_retire_stall;
+  longint           n_answered;
+  longint           n_commits;
+  longint           n_misp_commits;
 
   function new(virtual pn_bpu_if vif, pn_cfg cfg);
     this.vif = vif;
@@ -92,6 +101,35 @@ class pn_env;
     vif.cb.pwdata <= drv.pwdata;
   endfunction
 
+  function void count(pn_sample_t s);
+    if (s.in_reset || s.cycle < model.ready_from) return;
+    n_cycles++;
+    if (s.req_valid && !s.req_ready) n_offered_not_ready++;
+    if (s.cmt_valid[0] && !s.cmt_ready) n_retire_stall++;
+    if (s.rsp_valid) n_answered += s.rsp_slot_valid[0] + s.rsp_slot_valid[1];
+    if (s.cmt_valid[0] && s.cmt_ready) n_commits += s.cmt_valid[1] ? 2 : 1;
+    n_misp_commits += model.misp_commits_now;
+  endfunction
+
+  // No mispredictions of its own, squash-afters, flushes or commit stalls
+  function void no_random_events();
+    backend.p_misp = 0;
+    backend.sqa_on = 0;
+    backend.flush_on = 0;
+    backend.p_commit = 100;
+    backend.p_commit2 = 100;
+    backend.p_hold = 100;
+  endfunction
+
+  // Steps until fetch has nothing left and every branch has retired
+  task run_until_done(longint limit);
+    longint n = 0;
+    while (!(fetch.idle() && backend.live_q.size() == 0 && model.live_count() == 0)) begin
+      step();
+      if (++n > limit) $fatal(1, "TEST FAILED: not done after %0d cycles", limit);
+    end
+  endtask
+
   function void zero_inputs();
     vif.req_valid = 0;
     vif.req_addr = 0;
@@ -130,9 +168,12 @@ class pn_env;
     @(vif.cb);
     s = sample();
     model.step(s);
-    backend.observe(s);
     fetch.observe(s);
+    backend.observe(s);
     apb.observe(s);
+    count(s);
+    if (fetch.source != null && (model.last_redirect || model.last_flush))
+      fetch.source.redirect(s.cycle, model.last_winner_tag, model.last_winner_keep, model.last_flush);
     if (s.in_reset) fetch.reset();
     cycle++;
     drv = '{default: 0};
@@ -165,7 +206,7 @@ class pn_env;
 
   task wait_ready();
     int n = 0;
-    while (cycle < model.ready_from + 1 || rst_low || cycle <= reset_until) begin
+    while (rst_low || cycle <= reset_until + 1 || model.in_reset_prev || cycle <= model.ready_from) begin
       step();
       if (++n > 4 * cfg.sweep_cycles + 20) $fatal(1, "TEST FAILED: sweep never ended");
     end
@@ -229,7 +270,8 @@ class pn_env;
     sb.check(pn_obs_pkg::wgt_bound && pn_obs_pkg::sum_bound && pn_obs_pkg::trn_bound,
              "internal monitors are not bound");
     sb.checks += pn_obs_pkg::proto_checks;
-    if (pn_obs_pkg::proto_errors != 0) sb.fail("protocol checker errors", $sformatf("%0d", pn_obs_pkg::proto_errors));
+    sb.check(pn_obs_pkg::proto_errors == proto_expected, "protocol checker errors",
+             $sformatf("%0d, %0d of them injected", pn_obs_pkg::proto_errors, proto_expected));
     report();
     if (sb.errors == 0 && sb.checks > 0) $display("TEST PASSED: %0d checks", sb.checks);
     else $fatal(1, "TEST FAILED: %0d errors, %0d checks", sb.errors, sb.checks);

@@ -5,6 +5,17 @@ class pn_block_source;
   virtual function pn_block next(longint cycle, bit corrected);
     return null;
   endfunction
+
+  // Every cycle, before the back end takes the response of the cycle
+  virtual function void observe(pn_sample_t s);
+  endfunction
+
+  virtual function void redirect(longint cycle, int winner_tag, bit kept, bit flush);
+  endfunction
+
+  virtual function bit done();
+    return 1;
+  endfunction
 endclass
 
 class pn_fetch;
@@ -92,6 +103,13 @@ class pn_fetch;
       cur = null;
     end
     if (accepted.exists(s.cycle - 8)) accepted.delete(s.cycle - 8);
+    if (source != null) source.observe(s);
+  endfunction
+
+  function bit idle();
+    if (cur != null || force_q.size() > 0) return 0;
+    if (source != null) return source.done();
+    return !use_queue || block_q.size() == 0;
   endfunction
 
   function pn_block block_at(longint c);

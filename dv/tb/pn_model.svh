@@ -73,6 +73,7 @@ class pn_model;
   bit              counter_cleared[4];
   int              nmisp_carry;
   int              nmisp_pending_prev;
+  int              misp_commits_now;
 
   // PIPELINE
   pn_pending_block pend;
@@ -82,6 +83,7 @@ class pn_model;
   longint          sweep_first;
   longint          ready_from;
   int              commits_prev;
+  longint          last_commit_cycle;
 
   // OBSERVATION HISTORY
   bit [447:0]      sr_end_prev;
@@ -108,6 +110,7 @@ class pn_model;
   bit              last_redirect_req;
   int              last_winner_age;
   int              last_winner_tag;
+  bit              last_winner_keep;
   bit              prev_redirect;
   bit              prev_redirect_noreq;
   int              prev_winner_tag;
@@ -118,6 +121,7 @@ class pn_model;
   int              obs_checks_r;
   bit              check_sr_obs = 1;
   bit              check_r_obs = 1;
+  bit              strict_sweep_edge;   // commit ready must rise with request ready after the sweep
 
   function new(pn_cfg cfg, pn_scoreboard sb);
     this.cfg = cfg;
@@ -154,6 +158,7 @@ class pn_model;
     exp_cur = '{default: 0};
     exp_next = '{default: 0};
     commits_prev = 0;
+    last_commit_cycle = -10;
     sr_end_prev = 0;
     sg_end_prev = 0;
     event_prev = 1;
@@ -217,6 +222,7 @@ class pn_model;
     int res_idx[2];
 
     sb.cycle = c;
+    misp_commits_now = 0;
     prev_redirect = last_redirect;
     prev_winner_tag = last_winner_tag;
     prev_redirect_noreq = last_redirect && !last_redirect_req;
@@ -254,6 +260,7 @@ class pn_model;
       sb.check(!s.req_ready, "pn_req_ready_p0 high during the clear sweep");
       sb.check(!s.cmt_ready, "pn_cmt_ready high during the clear sweep");
       if (c == ready_from - 1) sb.hit("sweep_last_cycle");
+      if (c == sweep_first && s.req_valid) sb.hit("request_first_after_reset");
       accepted = 0;
       ncmt = 0;
     end else begin
@@ -261,6 +268,9 @@ class pn_model;
       if (need <= cfg.ring)
         sb.check(s.req_ready, "pn_req_ready_p0 low with room in the ring",
                  $sformatf("live=%0d p1=%0d", ring_q.size(), pend != null));
+      if (update_level() == 0 && c - last_commit_cycle > 3 && (strict_sweep_edge || c > ready_from))
+        sb.check(s.cmt_ready, "pn_cmt_ready low with the update queue empty",
+                 $sformatf("first cycle after the sweep %0d", ready_from));
       if (c == ready_from) begin
         sb.check(s.req_ready, "pn_req_ready_p0 low in the cycle after the sweep");
         if (s.req_valid) sb.hit("request_first_after_sweep");
@@ -335,6 +345,7 @@ class pn_model;
       last_redirect = 1;
       last_winner_age = w_idx;
       last_winner_tag = ring_q[w_idx].tag;
+      last_winner_keep = w_keep;
       last_redirect_req = s.req_valid;
       last_event_cycle = c;
       if (prev_redirect && !w_keep && age_of(prev_winner_tag) > w_idx) sb.hit("misp_older_after_younger");
@@ -358,6 +369,7 @@ class pn_model;
     if (accepted && !s.flush) pend = capture(s, c, event_now);
     else pend = null;
     commits_prev = ncmt;
+    if (ncmt > 0) last_commit_cycle = c;
 
     apply_reports(s, c);
     count_events(s, c, ncmt);
@@ -520,7 +532,10 @@ class pn_model;
       if (enable && o == e.d && absy == theta + 1) sb.hit("no_train_y_theta_plus_one");
       if (!enable) sb.hit("commit_disabled");
       if (train) push_update(e, o, c);
-      if (o != e.d) nmisp_carry++;
+      if (o != e.d) begin
+        nmisp_carry++;
+        misp_commits_now++;
+      end
       for (int j = cfg.h; j >= 2; j--) path[j] = path[j-1];
       path[1] = e.row;
       advance(r, g, e.wread, o);

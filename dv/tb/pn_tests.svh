@@ -34,6 +34,8 @@ class pn_tests;
       "ctrl_midtraffic": ctrl_midtraffic();
       "reset_midtraffic": reset_midtraffic();
       "apb_regs": apb_regs();
+      "one_block_loop": one_block_loop();
+      "stale_events": stale_events();
       "model_selftest": model_selftest();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
@@ -468,11 +470,16 @@ class pn_tests;
   endtask
 
   task reset_midtraffic();
+    env.model.strict_sweep_edge = 1;
     env.backend.p_misp = 25;
     env.backend.p_sqa_pm = 30;
-    for (int k = 0; k < 6; k++) begin
+    for (int k = 0; k < 7; k++) begin
       bit [31:0] v;
       env.run($urandom_range(200, 1500));
+      if (k == 6) begin
+        env.reset_pulse(2);
+        env.run($urandom_range(10, 200));
+      end
       if (k % 2 == 1) begin
         int guard = 0;
         while (!env.model.last_redirect && guard < 2000) begin
@@ -489,11 +496,18 @@ class pn_tests;
     end
     env.sb.require("apb_first_cycle_after_reset", 5);
     env.sb.require("request_first_after_sweep", 5);
+    env.sb.require("request_first_after_reset", 5);
   endtask
 
   task apb_regs();
     bit [31:0] v;
     bit [11:0] bad[6] = '{12'h020, 12'h024, 12'hffc, 12'h001, 12'h006, 12'h803};
+    env.apb_write(REG_CTRL, 0);
+    env.apb_write(REG_THETA, 5);
+    env.run(200);
+    env.reset_pulse(2);
+    env.read_all_registers();
+    env.wait_ready();
     env.read_all_registers();
     env.apb_write(REG_CTRL, 32'hffff_fffe);
     env.apb_read(REG_CTRL, v);
@@ -531,6 +545,55 @@ class pn_tests;
     env.sb.require("counter_read_exact", 12);
     env.sb.require("counter_event_lost_to_write", 2);
     env.sb.require("status_read_in_sweep");
+  endtask
+
+  // A loop of one block reads the same sub-banks every cycle while the lanes
+  // still hold ops for other rows of those sub-banks
+  task one_block_loop();
+    env.apb_write(REG_THETA, 32'h1fff);
+    env.fetch.p_valid = 100;
+    env.backend.p_commit = 100;
+    env.backend.p_commit2 = 100;
+    env.backend.delay_max = 8;
+    env.backend.p_misp = 5;
+    for (int k = 0; k < 8; k++) begin
+      bit [38:0] loop_addr = {$urandom, $urandom};
+      int pushed = env.model.pushed;
+      env.fetch.use_queue = 0;
+      env.fetch.new_hot_pool(64);
+      env.run(80);
+      env.fetch.use_queue = 1;
+      env.fetch.block_q.delete();
+      for (int n = 0; n < 600; n++) begin
+        pn_block b = new();
+        b.addr = loop_addr;
+        b.slot_valid = 2'b11;
+        b.offset[0] = 4'd2;
+        b.offset[1] = 4'd9;
+        env.fetch.block_q.push_back(b);
+      end
+      env.run(700);
+      env.sb.check(env.model.pushed > pushed + 300, "one-block loop stopped training",
+                   $sformatf("%0d updates", env.model.pushed - pushed));
+    end
+  endtask
+
+  // Resolutions and squash-afters of tags that are not live must be ignored;
+  // the protocol checker flags each of them, and exactly those
+  task stale_events();
+    pn_obs_pkg::proto_quiet = 1;
+    for (int k = 0; k < 200; k++) begin
+      int live;
+      env.run($urandom_range(3, 30));
+      live = env.model.live_count();
+      if (live > cfg.ring / 2 || env.backend.live_q.size() == 0) continue;
+      env.backend.stale_tag = (env.backend.live_q[0].tag - 1 - $urandom_range(0, 3)) & (cfg.ring - 1);
+      env.backend.stale_sqa = k % 3 == 0;
+      env.step();
+    end
+    env.proto_expected = env.backend.n_stale;
+    env.sb.require("resolution_not_live", 50);
+    env.sb.require("squash_after_not_live", 20);
   endtask
 
   // Hand-worked cases at H = 3 on a model of its own
