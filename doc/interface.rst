@@ -178,7 +178,8 @@ Squash-after. ``pn_sqa_valid`` with ``pn_sqa_tag`` = t tells the predictor that
 the core refetches after branch t with t's predicted direction kept, for
 example after an indirect-target miss or a BTB miss between branch t and the next
 one. Every branch younger than t is squashed, and SR and SG return to their
-values just after t. Like a resolution, a squash-after of t comes no earlier
+values just after t on the surviving path: with t's predicted direction, or with
+it flipped when a misprediction of t has already won a redirect. Like a resolution, a squash-after of t comes no earlier
 than the cycle after t's response. A squash-after whose tag is not live is
 ignored. If no
 branch older than the redirecting instruction is live, the core uses
@@ -196,7 +197,7 @@ A redirect with winner w in cycle t has these effects:
   response and no effect on SR, SG or tags;
 * the block accepted in cycle t, if any, is the first block of the corrected path.
   It is predicted from SR and SG just after w, with w's direction flipped for a
-  misprediction and kept for a squash-after;
+  misprediction and as described above for a squash-after;
 * if no block is accepted in cycle t, SR and SG still return to those values by
   the end of cycle t + 1, so the next block is predicted from them;
 * a response in cycle t, already in flight, belongs to the squashed path and is
