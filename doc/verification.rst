@@ -1,0 +1,227 @@
+Pinite-BPU verification
+=======================
+
+The top-level testbench drives ``pn_bpu`` through its ports from class models
+of the fetch unit and the back end, and compares every response, every
+register read and the recovered partial sums against a reference model of the
+interface specification. The model and the tests were written from the
+interface specification alone. The microarchitecture note is used only for the
+take-effect report and the observed registers listed below.
+
+The testbench is plain SystemVerilog classes in ``pn_tb_pkg`` with a virtual
+interface (``pn_bpu_if``) and one clocking block. It runs in the simulator
+named in ``tools/`` and also builds in Verilator 5 with ``--timing`` (for line
+coverage). Per-cycle payloads are drawn with ``$urandom`` because
+``randomize()`` is slow in Verilator.
+
+Structure
+---------
+
+Every cycle the environment (``pn_env.step``) samples the ports through the
+clocking block and the bound monitors, lets the model process the cycle, lets
+the stimulus classes see what happened, and then plans and drives the inputs
+of the next cycle.
+
+================  ==========================================================
+class             role
+================  ==========================================================
+pn_model          reference model of the algorithm and of the port timing
+pn_scoreboard     check and error counts, cover points
+pn_fetch          fetch/BTB model: blocks of 0, 1 or 2 slots
+pn_backend        back end: resolutions, squash-afters, commits, flushes
+pn_apb_driver     APB3 master, one transfer at a time
+pn_env            the cycle loop, reset, drain and the final report
+pn_tests          the tests, selected by ``+TEST=<name>``
+================  ==========================================================
+
+``pn_obs_bind.sv`` binds small monitors into ``pn_wgt`` (``pn_wgt_op_done``),
+``pn_sum`` (``pn_sum_sr_q``, ``pn_sum_hist_q``) and ``pn_trn``
+(``pn_trn_r_q``, ``pn_trn_g_q``). They copy these signals into ``pn_obs_pkg``
+at the falling edge. A test fails if a monitor is not bound.
+``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags every
+protocol error of the interface specification (Protocol errors) and the APB3
+handshake rules. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
+their assertions run in every top-level test.
+
+Reference model
+---------------
+
+The model keeps the weight table (H + 1 banks of N rows, zero after reset),
+SR and SG, R, G and path, the live branches in age order, the update queue and
+the registers. Each live branch holds its row, y, d, SR and SG before it and
+the weights of every bank it read. A cycle is processed in this order:
+
+#. APB access of the cycle: a read is compared with the register value at the
+   start of the cycle; a write to CTRL or THETA takes effect at once, so it
+   governs the block accepted and the commits accepted in the same cycle.
+#. The response of the cycle is compared with the block predicted in the
+   previous cycle.
+#. The events of the cycle. A flush applies the cycle's commits, squashes every
+   live branch and sets SR and SG to R and G. Otherwise the oldest
+   mispredicting live resolution or live squash-after wins (a misprediction
+   beats a squash-after of the same branch), squashes the younger branches,
+   kills the block accepted in the previous cycle and restores SR and SG, and
+   then the commits retire. Without a redirect the block accepted in the
+   previous cycle is predicted.
+#. The block accepted in this cycle takes its weights from the table as it
+   stands, which holds every op reported up to the previous cycle.
+#. The ops reported on ``pn_wgt_op_done`` in this cycle are applied, oldest
+   update first.
+
+The restore walks from R and G along every surviving live branch with the
+weights that branch read and the direction its path kept, and checks the
+result against the branch's own checkpoint. A commit that trains pushes one
+update of H + 1 ops, and the n-th update since reset is entry n mod UQ. The
+model checks each reported op against that entry: it must be pending, must not
+pass an older op on the same weight, and must come no earlier than two cycles
+after its commit. Every pushed op must be reported before the test ends.
+
+Checks
+------
+
+=====================================  ==================================================
+check                                  rule
+=====================================  ==================================================
+response                               valid, slot valid, taken, y, tag of every answered
+                                       slot, and hist, every cycle
+SR and SG registers                    equal to the model in every cycle whose previous
+                                       cycle had no redirect or flush, so also two cycles
+                                       after every recovery
+R and G registers                      equal to the model's R and G after the commits of
+                                       two cycles earlier
+training                               every op reported once, in order on one weight, not
+                                       before the cycle after T1, none left at the end
+update queue                           no push onto an entry with ops pending
+ring                                   no block answered with more than RING branches live
+request ready                          low in reset and the sweep; high in the first cycle
+                                       after the sweep; high when live branches, commits
+                                       of the previous cycle and two per block in P1 leave
+                                       room for two more; high in a redirect cycle whose
+                                       winner's age is at most RING - 3
+commit ready                           low in reset and the sweep; high with the update
+                                       queue empty and no commit for three cycles
+reset                                  every output zero while in reset, including the two
+                                       synchronizer cycles; PREADY high outside reset
+registers                              read data and PSLVERR of every access; counters and
+                                       STATUS exactly when two or more cycles quiet
+=====================================  ==================================================
+
+Every test ends by draining (fetch stops, every branch resolves and retires,
+every op is reported), reads all registers, and prints
+``TEST PASSED: <n> checks`` only with n > 0 and no error. Otherwise it ends with
+``$fatal``. A cycle watchdog and a no-commit watchdog end a hung test.
+
+Recovery measurement
+--------------------
+
+On every redirect the model counts whether the front end offered the corrected
+block in the redirect cycle, whether it was accepted then, and whether it was
+answered two cycles later. A bubble is a corrected block offered in the
+redirect cycle and not accepted while the winner's age was at most RING - 3.
+Blocks refused with a fuller ring, and corrected blocks killed by an event of
+the next cycle, are counted apart. Every test prints the figure.
+
+Stimulus API
+------------
+
+``pn_fetch`` offers, in order of precedence, a block from ``force_q``, from a
+``pn_block_source`` when ``source`` is set, from ``block_q`` when
+``use_queue`` is set, or a random block (slot mix ``slot_weight``, addresses
+from a hot pool with ``p_hot`` percent). In a redirect cycle it offers a new
+block with ``p_corrected`` percent. A ``pn_block_source`` provides
+``next(cycle, corrected)``, ``observe(sample)``, which runs every cycle before
+the back end takes the response, ``redirect(cycle, winner_tag, kept, flush)``
+and ``done()``.
+
+``pn_backend`` builds its live list from the responses and squashes it from
+the events it sees, as the specification states. A branch's outcome is the
+block's ``outcome`` when ``outcome_set`` is set (trace), else drawn with
+``p_taken`` when it is not negative, else d flipped with ``p_misp`` percent.
+It resolves after ``delay_min`` to ``delay_max`` cycles, out of order, up to
+two a cycle, and retires in order up to two a cycle once resolved, holding
+commit valid through a low ready. Directed tests use ``force_res``,
+``force_sqa_valid``, ``force_flush``, ``force_commit`` and ``stale_tag``; an
+action whose branch was squashed meanwhile is dropped and counted. The
+back end never issues a squash-after of a branch whose misprediction has
+already won, because the specification does not say what it restores.
+
+``pn_env`` adds ``no_random_events()``, ``run(n)``, ``run_until_done(limit)``,
+``drain()``, ``apb_write``, ``apb_read``, ``reset_pulse`` and the run
+statistics ``n_cycles``, ``n_offered_not_ready``, ``n_retire_stall``,
+``n_answered``, ``n_commits``, ``n_misp_commits`` and
+``pn_backend.commit_latency``.
+
+Tests
+-----
+
+The tests are registered in ``dv/mk/tb.mk`` and run by ``make test``. Tests
+named ``*_small`` run at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, where the ring
+and the update queue fill easily. Each directed test also requires its cover
+points, and fails if its case was never reached.
+
+======================  ========================================================  =================================
+test                    stimulus                                                  required cover points
+======================  ========================================================  =================================
+smoke                   short random traffic                                      none
+random_mix              20,000 cycles of random blocks, training and recovery     none
+random_recovery         heavy mispredictions, squash-afters, flushes, long        redirect_mispredict,
+                        resolve delays                                            redirect_squash_after
+random_start            random traffic from a random two-state start              none
+slot0_taken             two-slot blocks, random outcomes                          slot0_taken_slot1_dropped,
+                                                                                  block_two_answered
+y_zero                  y = 0 after reset, then ENABLE = 0 and back               y_zero_taken, predict_disabled
+neg_min                 one branch alternating, THETA at its maximum, so odd      saturate_at_min,
+                        banks reach -128 and d = 0 adds its complement +127       neg_of_min_weight
+theta_edge              THETA written to \|y\| or \|y\| - 1 of the next correct   train_y_equals_theta,
+                        commit                                                    no_train_y_theta_plus_one
+saturate                one branch taken, not taken, then mixed, every commit     saturate_at_max,
+                        training, weights pushed past both limits                 saturate_at_min, max_weight_added
+same_weight             one branch retiring two a cycle with mixed outcomes       same_weight_back_to_back(_opposite),
+                                                                                  two_ops_one_weight_one_cycle
+dual_misp               two mispredicting resolutions in one cycle, older on      dual_misp_older_port0/1,
+                        either port, with the live tags wrapped                   dual_misp_wrapped_port0/1
+res_consecutive         a younger misprediction, then an older one next cycle     misp_older_after_younger
+res_commit              resolution and commit of the head in one cycle            resolve_commit_same_cycle(_misp)
+redirect_flush          misprediction (and squash-after) with a flush             flush_with_redirect, flush_kills_p1
+redirect_noreq          redirect with no request, then a zero-slot block          redirect_no_request,
+                                                                                  zero_slot_after_redirect_no_request,
+                                                                                  sr_checked_after_recovery
+ring_full_redirect      ring filled, misprediction at age <= RING - 3 (ready      redirect_ring_full,
+                        high, corrected block accepted) and above                 redirect_ring_full_accepted
+ring_full_flush         ring full stalling fetch when a flush arrives             flush_ring_full
+flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits
+redirect_train_row      two hot addresses, every commit trains, redirects         redirect_request_training_same_row
+squash_after            squash-afters alone, with a misprediction of the same,    squash_after_with_misp_same/
+                        of an older and of a younger branch                       older/younger
+uq_full                 every commit trains, two a cycle, fetch busy, flush       retire_stall, update_queue_full,
+                        with the queue full                                       flush_update_queue_full
+ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic             enable_changed, theta_changed,
+                                                                                  predict_disabled, commit_disabled
+reset_midtraffic        resets in traffic, after a redirect and in the sweep;     apb_first_cycle_after_reset,
+                        APB access and request in the first cycles after reset    request_first_after_reset,
+                        and after the sweep; commit ready edge checked exactly    request_first_after_sweep
+apb_regs                reset values in the sweep, read and write, reserved       apb_bad_write, apb_bad_read,
+                        bits, RO writes, PSLVERR, counters against the model,     apb_read_only_write,
+                        counter writes in traffic                                 counter_read_exact,
+                                                                                  counter_event_lost_to_write,
+                                                                                  status_read_in_sweep
+one_block_loop          a one-block loop after other rows were trained            training progress per loop
+stale_events            resolutions and squash-afters of tags not live            resolution_not_live,
+                                                                                  squash_after_not_live
+model_selftest          hand-worked cases of the model at H = 3                   none (exact values)
+======================  ========================================================  =================================
+
+Limits
+------
+
+* Counters and STATUS.UQ_LEVEL are compared only when quiet, and the commit
+  ready is checked only against an empty queue, because the specification
+  allows the counters to lag and ready to be conservative.
+* The first cycle of the power-up reset is not checked for zero outputs: with a
+  random two-state start the synchronized reset can start low and give no
+  falling edge before the first clock edge.
+* The commit-ready edge after the sweep is checked exactly only in
+  ``reset_midtraffic``.
+* The back end never issues a squash-after of a branch whose misprediction has
+  already won.
+* Cover points are counters printed by each test, not covergroups.
