@@ -78,6 +78,7 @@ module pn_trk #(
   reg [PTR_W-1:0] pn_trk_tail_q;
   reg [LOG2N-1:0] pn_trk_row_q[0:RING-1];
   reg [SUM_W-1:0] pn_trk_y_q[0:RING-1];
+  reg [RING-1:0] pn_trk_flipped_q;  // misprediction of the entry has won
 
   // ALLOCATION
   wire [1:0] alloc_p1 = pn_sum_live_p1 & {2{pn_req_valid_p1 & ~pn_rcv_kill_p1}};
@@ -116,13 +117,26 @@ module pn_trk #(
     for (entry = 0; entry < RING; entry = entry + 1) begin : g_entry
       localparam integer BANK = entry % 2;
       localparam integer INDEX = entry / 2;
+      localparam integer TAG = entry;
       wire write = bank_we_p1[BANK] && (bank_index_p1[BANK*INDEX_W+:INDEX_W] == INDEX[INDEX_W-1:0]);
+      wire flip = pn_rcv_redirect && !pn_rcv_redirect_keep &&
+          (pn_rcv_redirect_tag == TAG[TAG_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pn_trk_dir_q[entry] <= 1'b0;
         end else if (write) begin
           pn_trk_dir_q[entry] <= bank_dir_p1[BANK];
+        end
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pn_trk_flipped_q[entry] <= 1'b0;
+        end else if (write) begin
+          pn_trk_flipped_q[entry] <= 1'b0;
+        end else if (flip) begin
+          pn_trk_flipped_q[entry] <= 1'b1;
         end
       end
 
@@ -227,10 +241,13 @@ module pn_trk #(
   end
 
   // RECOVERY READ
+  // A squash-after reads both RAMs and its flag only steers the registered
+  // picks, so the flag lookup stays off the path to the read enables.
   wire [INDEX_W-1:0] ckpt_index = pn_rcv_redirect_tag[TAG_W-1:1];
   wire [1:0] ckpt_bank = {pn_rcv_redirect_tag[0], ~pn_rcv_redirect_tag[0]};
-  wire [1:0] alt_read = ckpt_bank & {2{pn_rcv_redirect & ~pn_rcv_redirect_keep}};
+  wire [1:0] alt_read = ckpt_bank & {2{pn_rcv_redirect}};
   wire [1:0] sel_read = ckpt_bank & {2{pn_rcv_redirect & pn_rcv_redirect_keep}};
+  wire keep_sel = pn_rcv_redirect_keep & ~pn_trk_flipped_q[pn_rcv_redirect_tag];
   reg [1:0] pn_trk_alt_pick_p1;
   reg [1:0] pn_trk_sel_pick_p1;
 
@@ -239,8 +256,8 @@ module pn_trk #(
       pn_trk_alt_pick_p1 <= 2'b00;
       pn_trk_sel_pick_p1 <= 2'b00;
     end else begin
-      pn_trk_alt_pick_p1 <= alt_read;
-      pn_trk_sel_pick_p1 <= sel_read;
+      pn_trk_alt_pick_p1 <= alt_read & {2{~keep_sel}};
+      pn_trk_sel_pick_p1 <= sel_read & {2{keep_sel}};
     end
   end
 

@@ -92,6 +92,7 @@ module pn_trk_chk #(
   logic [LOG2N-1:0] row_shadow[RING];
   logic [SUM_W-1:0] y_shadow[RING];
   logic [RING-1:0] dir_shadow;
+  logic [RING-1:0] flipped_shadow;  // misprediction of the branch has won
 
   always_ff @(posedge clk) begin
     for (int slot = 0; slot < 2; slot++) begin
@@ -107,6 +108,21 @@ module pn_trk_chk #(
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flipped_shadow <= '0;
+    end else begin
+      for (int slot = 0; slot < 2; slot++) begin
+        if (alloc[slot]) flipped_shadow[pn_trk_tag_p1[slot*TAG_W+:TAG_W]] <= 1'b0;
+      end
+      if (pn_rcv_redirect && !pn_rcv_redirect_keep) flipped_shadow[pn_rcv_redirect_tag] <= 1'b1;
+    end
+  end
+
+  // A squash-after restores the surviving direction, flipped once a
+  // misprediction of the same branch has won.
+  wire restore_sel = pn_rcv_redirect_keep && !flipped_shadow[pn_rcv_redirect_tag];
+
   // Expected data is taken when the read is addressed, so a later reuse of
   // the entry cannot hide a wrong read.
   logic [CKPT_W-1:0] ckpt_expect;
@@ -117,8 +133,7 @@ module pn_trk_chk #(
 
   always_ff @(posedge clk) begin
     if (pn_rcv_redirect) begin
-      ckpt_expect <= pn_rcv_redirect_keep ? sel_shadow[pn_rcv_redirect_tag] :
-          alt_shadow[pn_rcv_redirect_tag];
+      ckpt_expect <= restore_sel ? sel_shadow[pn_rcv_redirect_tag] : alt_shadow[pn_rcv_redirect_tag];
     end
     if (pn_trn_cmt_fire_t0[0]) begin
       for (int slot = 0; slot < 2; slot++) begin
@@ -281,6 +296,10 @@ module pn_trk_chk #(
 
   c_redirect_keep :
   cover property (@(posedge clk) disable iff (!rst_n) pn_rcv_redirect && pn_rcv_redirect_keep);
+
+  c_redirect_keep_flipped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      pn_rcv_redirect && pn_rcv_redirect_keep && flipped_shadow[pn_rcv_redirect_tag]);
 
 endmodule
 

@@ -131,6 +131,7 @@ module tb_trk;
   int tail_ptr = 0;
   bit dir_m[RING];
   bit resolved_m[RING];
+  bit flipped_m[RING];  // misprediction has won
   int alloc_m[RING];
   logic [CKPT_W-1:0] alt_m[RING];
   logic [CKPT_W-1:0] sel_m[RING];
@@ -163,6 +164,7 @@ module tb_trk;
   int want_cycles = 0;
   int stall_cycles = 0;
   int forced_res = -1;
+  int forced_sqa = -1;
   bit forced_flush = 1'b0;
   int redirects = 0;
   int keeps = 0;
@@ -170,6 +172,7 @@ module tb_trk;
   int full_cycles = 0;
   int seen_two_misp = 0;
   int seen_misp_over_sqa = 0;
+  int seen_sqa_after_misp = 0;
   int seen_full_redirect = 0;
   int seen_resolve_commit = 0;
   int seen_winner_commit = 0;
@@ -293,6 +296,11 @@ module tb_trk;
       pn_res_taken[0] = !dir_m[forced_res];
       forced_res = -1;
     end
+    if (forced_sqa >= 0) begin
+      pn_sqa_valid = 1'b1;
+      pn_sqa_tag   = TAG_W'(forced_sqa);
+      forced_sqa   = -1;
+    end
 
     // reference winner
     foreach (live_q[i]) begin
@@ -331,6 +339,7 @@ module tb_trk;
       seen_two_misp++;
     if (winner >= 0 && !winner_keep && pn_sqa_valid && pn_sqa_tag == TAG_W'(live_q[winner]))
       seen_misp_over_sqa++;
+    if (winner >= 0 && winner_keep && flipped_m[live_q[winner]]) seen_sqa_after_misp++;
     if (winner >= 0 && live_q.size() == RING) seen_full_redirect++;
     if (commits > 0 && !resolved_m[live_q[0]]) seen_resolve_commit++;
     if (winner >= 0 && commits == winner + 1) seen_winner_commit++;
@@ -403,7 +412,8 @@ module tb_trk;
     end else if (winner >= 0) begin
       redirects++;
       if (winner_keep) keeps++;
-      ckpt_expect = winner_keep ? sel_m[winner_tag] : alt_m[winner_tag];
+      ckpt_expect = (winner_keep && !flipped_m[winner_tag]) ? sel_m[winner_tag] : alt_m[winner_tag];
+      if (!winner_keep) flipped_m[winner_tag] = 1'b1;
       while (live_q.size() > winner - commits + 1) void'(live_q.pop_back());
     end
     tail_ptr = (head_ptr + live_q.size()) % (2 * RING);
@@ -419,6 +429,7 @@ module tb_trk;
           live_q.push_back(tag);
           dir_m[tag] = pn_sum_dir_p1[slot];
           resolved_m[tag] = 1'b0;
+          flipped_m[tag] = 1'b0;
           alloc_m[tag] = cycle;
           due_m[tag] = cycle + LATENCY;
           alt_m[tag] = pn_sum_alt_p1[slot*CKPT_W+:CKPT_W];
@@ -456,6 +467,67 @@ module tb_trk;
     step();
     step();
     expect_bit("ready with the ring full", pn_trk_room_q, 1'b0);
+  endtask
+
+  // Squash-after of t in the cycle of the call, restore checked in the next one.
+  task automatic squash_after(input int tag, input bit flipped);
+    logic [CKPT_W-1:0] expected = flipped ? alt_m[tag] : sel_m[tag];
+    expect_bit("checkpoints differ", alt_m[tag] !== sel_m[tag], 1'b1);
+    expect_int("squash-after tag live", position(tag) >= 0, 1);
+    forced_sqa = tag;
+    step();
+    step();
+    checks++;
+    if (pn_trk_ckpt_p1 !== expected) fail($sformatf("squash-after of %0d restored data", tag));
+  endtask
+
+  task automatic mispredict_then_squash_after();
+    int branch;
+    int older;
+    int found;
+    int budget = 4 * RING;
+    fetch_pct = 100;
+    two_pct = 0;
+    empty_pct = 0;
+    commit_pct = 0;
+    res_pct = 0;
+    sqa_pct = 0;
+    flush_per_mille = 0;
+    forced_flush = 1'b1;
+    step();
+    while (live_q.size() < 4 && budget > 0) begin
+      step();
+      budget--;
+    end
+    step();
+    step();
+    if (live_q.size() < 4) fail("ring did not reach four branches");
+    older = live_q[1];
+    branch = live_q[2];
+
+    // misprediction of t wins, then squash-afters of t keep the flipped state
+    forced_res = branch;
+    step();
+    expect_int("youngest after the misprediction", live_q[live_q.size()-1], branch);
+    repeat (3) step();
+    squash_after(branch, 1'b1);
+    repeat (2) step();
+    squash_after(branch, 1'b1);
+
+    // t squashed by an older misprediction and its tag allocated again
+    forced_res = older;
+    step();
+    budget = 4 * RING;
+    found  = position(branch);
+    while (found < 0 && budget > 0) begin
+      step();
+      found = position(branch);
+      budget--;
+    end
+    if (found < 0) fail("tag not allocated again");
+    step();
+    step();
+    squash_after(branch, 1'b0);
   endtask
 
   // SEQUENCE
@@ -517,6 +589,9 @@ module tb_trk;
     step();
     expect_bit("ready after a flush with the ring full", pn_trk_room_q, 1'b1);
 
+    // squash-after of a branch whose misprediction has won
+    mispredict_then_squash_after();
+
     // Fixed-latency back end at 1.3 branches a cycle must never see ready low.
     forced_flush = 1'b1;
     step();
@@ -541,12 +616,15 @@ module tb_trk;
 
     $display("seen: %0d double mispredictions, %0d mispredictions over a squash-after,",
              seen_two_misp, seen_misp_over_sqa);
+    $display("      %0d squash-afters after a misprediction of the same branch",
+             seen_sqa_after_misp);
     $display("      %0d redirects with the ring full, %0d resolutions with their commit,",
              seen_full_redirect, seen_resolve_commit);
     $display("      %0d winners retired at the redirect, %0d flushes over a redirect",
              seen_winner_commit, seen_flush_over_redirect);
     expect_bit("double mispredictions seen", seen_two_misp > 0, 1'b1);
     expect_bit("misprediction over squash-after seen", seen_misp_over_sqa > 0, 1'b1);
+    expect_bit("squash-after after a misprediction seen", seen_sqa_after_misp > 0, 1'b1);
     expect_bit("redirect with the ring full seen", seen_full_redirect > 0, 1'b1);
     expect_bit("resolution with commit seen", seen_resolve_commit > 0, 1'b1);
     expect_bit("winner retired at the redirect seen", seen_winner_commit > 0, 1'b1);
