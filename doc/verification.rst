@@ -94,9 +94,9 @@ training                               every op reported once, in order on one w
 update queue                           no push onto an entry with ops pending
 ring                                   no block answered with more than RING branches live
 request ready                          low in reset and the sweep; high in the first cycle
-                                       after the sweep; high when live branches, commits
-                                       of the previous cycle and two per block in P1 leave
-                                       room for two more; high in a redirect cycle whose
+                                       after the sweep; high when the live branches and
+                                       two for a block in P1 leave room for two more;
+                                       high in a redirect cycle whose
                                        winner's age is at most RING - 3
 commit ready                           low in reset and the sweep; high with the update
                                        queue empty and no commit for three cycles
@@ -141,9 +141,7 @@ It resolves after ``delay_min`` to ``delay_max`` cycles, out of order, up to
 two a cycle, and retires in order up to two a cycle once resolved, holding
 commit valid through a low ready. Directed tests use ``force_res``,
 ``force_sqa_valid``, ``force_flush``, ``force_commit`` and ``stale_tag``; an
-action whose branch was squashed meanwhile is dropped and counted. The
-back end never issues a squash-after of a branch whose misprediction has
-already won, because the specification does not say what it restores.
+action whose branch was squashed meanwhile is dropped and counted.
 
 ``pn_env`` adds ``no_random_events()``, ``run(n)``, ``run_until_done(limit)``,
 ``drain()``, ``apb_write``, ``apb_read``, ``reset_pulse`` and the run
@@ -192,7 +190,8 @@ ring_full_flush         ring full stalling fetch when a flush arrives           
 flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits
 redirect_train_row      two hot addresses, every commit trains, redirects         redirect_request_training_same_row
 squash_after            squash-afters alone, with a misprediction of the same,    squash_after_with_misp_same/
-                        of an older and of a younger branch                       older/younger
+                        of an older and of a younger branch, and of a branch      older/younger,
+                        whose misprediction already won                           squash_after_of_redirected_branch
 uq_full                 every commit trains, two a cycle, fetch busy, flush       retire_stall, update_queue_full,
                         with the queue full                                       flush_update_queue_full
 ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic             enable_changed, theta_changed,
@@ -222,6 +221,4 @@ Limits
   falling edge before the first clock edge.
 * The commit-ready edge after the sweep is checked exactly only in
   ``reset_midtraffic``.
-* The back end never issues a squash-after of a branch whose misprediction has
-  already won.
 * Cover points are counters printed by each test, not covergroups.

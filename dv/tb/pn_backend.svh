@@ -192,16 +192,16 @@ class pn_backend;
       if (b.outcome != b.d && (w < 0 || res_i[k] < w)) w = res_i[k];
     end
 
-    // Squash-after of a branch whose direction still stands
+    // Squash-after
     d.sqa_valid = 0;
     if (force_sqa_valid) begin
       sqa_i = index_of(force_sqa_tag);
-      if (sqa_i >= 0 && (live_q[sqa_i].misp_resolved || live_q[sqa_i].resp_cycle >= c)) sqa_i = -1;
+      if (sqa_i >= 0 && live_q[sqa_i].resp_cycle >= c) sqa_i = -1;
       if (sqa_i < 0) n_forced_dropped++;
     end
     else if (sqa_on && $urandom_range(0, 999) < p_sqa_pm) begin
       int cand[$];
-      foreach (live_q[i]) if (live_q[i].resp_cycle < c && !live_q[i].misp_resolved) cand.push_back(i);
+      foreach (live_q[i]) if (live_q[i].resp_cycle < c) cand.push_back(i);
       if (cand.size() > 0) sqa_i = cand[$urandom_range(0, cand.size() - 1)];
     end
     force_sqa_valid = 0;

@@ -75,8 +75,15 @@ class pn_env;
     s.g_q = pn_obs_pkg::trn_g;
     if ($isunknown({vif.cb.req_ready, vif.cb.rsp_valid, vif.cb.cmt_ready, vif.cb.pready, vif.cb.pslverr}))
       sb.fail("control output unknown", $sformatf("%b", {vif.cb.req_ready, vif.cb.rsp_valid, vif.cb.cmt_ready, vif.cb.pready, vif.cb.pslverr}));
-    if (!s.in_reset && vif.cb.rsp_valid === 1'b1 && $isunknown({vif.cb.rsp_slot_valid, vif.cb.rsp_hist}))
-      sb.fail("response unknown");
+    if (!s.in_reset && vif.cb.rsp_valid === 1'b1) begin
+      if ($isunknown({vif.cb.rsp_slot_valid, vif.cb.rsp_hist})) sb.fail("response unknown");
+      for (int k = 0; k < 2; k++)
+        if (vif.cb.rsp_slot_valid[k] === 1'b1 &&
+            $isunknown({vif.cb.rsp_taken[k], vif.cb.rsp_y[k*14+:14], vif.cb.rsp_tag[k]}))
+          sb.fail("answered slot unknown", $sformatf("slot %0d", k));
+    end
+    if (s.psel && s.penable && vif.cb.pready === 1'b1 && !s.pwrite && $isunknown(vif.cb.prdata))
+      sb.fail("APB read data unknown");
     return s;
   endfunction
 

@@ -82,7 +82,6 @@ class pn_model;
   bit              in_reset_prev = 1;
   longint          sweep_first;
   longint          ready_from;
-  int              commits_prev;
   longint          last_commit_cycle;
 
   // OBSERVATION HISTORY
@@ -157,7 +156,6 @@ class pn_model;
     pend = null;
     exp_cur = '{default: 0};
     exp_next = '{default: 0};
-    commits_prev = 0;
     last_commit_cycle = -10;
     sr_end_prev = 0;
     sg_end_prev = 0;
@@ -264,7 +262,7 @@ class pn_model;
       accepted = 0;
       ncmt = 0;
     end else begin
-      need = ring_q.size() + commits_prev + (pend != null ? 2 : 0) + 2;
+      need = ring_q.size() + (pend != null ? 2 : 0) + 2;
       if (need <= cfg.ring)
         sb.check(s.req_ready, "pn_req_ready_p0 low with room in the ring",
                  $sformatf("live=%0d p1=%0d", ring_q.size(), pend != null));
@@ -369,7 +367,6 @@ class pn_model;
 
     if (accepted && !s.flush) pend = capture(s, c, event_now);
     else pend = null;
-    commits_prev = ncmt;
     if (ncmt > 0) last_commit_cycle = c;
 
     apply_reports(s, c);
@@ -500,7 +497,10 @@ class pn_model;
     bit dir;
     for (int k = 0; k <= w_idx; k++) begin
       dir = ring_q[k].path_dir;
-      if (k == w_idx) dir = keep ? ring_q[k].d : !ring_q[k].d;
+      if (k == w_idx) begin
+        dir = keep ? ring_q[k].path_dir : !ring_q[k].d;
+        if (keep && ring_q[k].path_dir != ring_q[k].d) sb.hit("squash_after_of_redirected_branch");
+      end
       advance(s, h, ring_q[k].wread, dir);
     end
     ring_q[w_idx].path_dir = dir;

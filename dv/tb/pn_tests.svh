@@ -399,7 +399,7 @@ class pn_tests;
       int b;
       env.run($urandom_range(5, 30));
       a = env.backend.pick_unresolved(env.cycle + 1, 0, 20);
-      if (a < 0 || env.backend.live_q[a].misp_resolved) continue;
+      if (a < 0) continue;
       case (k % 3)
         0: b = a;
         1: b = env.backend.pick_unresolved(env.cycle + 1, 0, a - 1);
@@ -415,6 +415,7 @@ class pn_tests;
     env.sb.require("squash_after_with_misp_same", 10);
     env.sb.require("squash_after_with_misp_older", 10);
     env.sb.require("squash_after_with_misp_younger", 10);
+    env.sb.require("squash_after_of_redirected_branch", 5);
   endtask
 
   // Every commit trains and retires at two a cycle while fetch keeps every
