@@ -187,7 +187,8 @@ redirect_noreq          redirect with no request, then a zero-slot block        
 ring_full_redirect      ring filled, misprediction at age <= RING - 3 (ready      redirect_ring_full,
                         high, corrected block accepted) and above                 redirect_ring_full_accepted
 ring_full_flush         ring full stalling fetch when a flush arrives             flush_ring_full
-flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits
+flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits,
+                                                                                  request_after_flush
 redirect_train_row      two hot addresses, every commit trains, redirects         redirect_request_training_same_row
 squash_after            squash-afters alone, with a misprediction of the same,    squash_after_with_misp_same/
                         of an older and of a younger branch, and of a branch      older/younger,
@@ -198,7 +199,8 @@ ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic           
                                                                                   predict_disabled, commit_disabled
 reset_midtraffic        resets in traffic, after a redirect and in the sweep;     apb_first_cycle_after_reset,
                         APB access and request in the first cycles after reset    request_first_after_reset,
-                        and after the sweep; commit ready edge checked exactly    request_first_after_sweep
+                        and after the sweep; commit ready edge checked exactly    request_first_after_sweep,
+                                                                                  apb_first_cycle_after_sweep
 apb_regs                reset values in the sweep, read and write, reserved       apb_bad_write, apb_bad_read,
                         bits, RO writes, PSLVERR, counters against the model,     apb_read_only_write,
                         counter writes in traffic                                 counter_read_exact,

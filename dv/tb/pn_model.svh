@@ -111,6 +111,7 @@ class pn_model;
   int              last_winner_tag;
   bit              last_winner_keep;
   bit              prev_redirect;
+  bit              flush_prev;
   bit              prev_redirect_noreq;
   int              prev_winner_tag;
   pn_update        last_update;
@@ -245,6 +246,7 @@ class pn_model;
     sb.check(s.pready == 1, "pn_apb_pready low outside reset");
     if (s.psel && s.penable && s.pready) begin
       if (c == sweep_first) sb.hit("apb_first_cycle_after_reset");
+      if (c == ready_from) sb.hit("apb_first_cycle_after_sweep");
       apb_access(s);
     end
 
@@ -365,6 +367,8 @@ class pn_model;
       if (pend != null) predict(pend, c);
     end
 
+    if (accepted && flush_prev) sb.hit("request_after_flush");
+    flush_prev = s.flush && !sweeping;
     if (accepted && !s.flush) pend = capture(s, c, event_now);
     else pend = null;
     if (ncmt > 0) last_commit_cycle = c;

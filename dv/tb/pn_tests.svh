@@ -378,6 +378,7 @@ class pn_tests;
       env.run($urandom_range(20, 60));
     end
     env.sb.require("flush_with_two_commits", 40);
+    env.sb.require("request_after_flush", 40);
   endtask
 
   task redirect_train_row();
@@ -491,6 +492,8 @@ class pn_tests;
       env.apb.add(0, REG_STATUS);
       env.reset_pulse($urandom_range(1, 4));
       env.fetch.p_valid = 100;
+      while (env.model.in_reset_prev || env.cycle < env.model.ready_from - 2) env.step();
+      env.apb.add(0, REG_NPRED);
       env.wait_ready();
       env.fetch.p_valid = 85;
       env.apb_read(REG_CTRL, v);
@@ -498,6 +501,7 @@ class pn_tests;
     env.sb.require("apb_first_cycle_after_reset", 5);
     env.sb.require("request_first_after_sweep", 5);
     env.sb.require("request_first_after_reset", 5);
+    env.sb.require("apb_first_cycle_after_sweep", 5);
   endtask
 
   task apb_regs();
