@@ -59,51 +59,45 @@ def threshold(args):
 
 
 # THROUGHPUT TRACE
-# A walk over a static code image of 32-byte blocks: loops of consecutive
-# blocks, each run a few times. Block shapes are assigned after the walk so
-# that exactly the requested share of dynamic blocks holds two branches.
+# A walk over a static code image of 32-byte blocks: loops of ten to thirty
+# consecutive blocks, each run a few times. Block k holds two branches when
+# floor(3(k+1)/10) > floor(3k/10), so any ten consecutive blocks hold exactly
+# three two-branch blocks. The ring is sized for the mean rate, and a cluster
+# of two-branch blocks would stall fetch on a full ring.
 def throughput(args):
     rng = random.Random(args.seed)
-    blocks_needed = round(args.branches / (1 + args.two))
-    walk = []
-    while len(walk) < blocks_needed:
-        start = rng.randrange(args.footprint)
-        length = rng.randint(1, 24)
-        for _ in range(rng.randint(2, 40)):
-            walk.extend((start + k) % args.footprint for k in range(length))
-    walk = walk[:blocks_needed]
-
-    visits = {}
-    for block in walk:
-        visits[block] = visits.get(block, 0) + 1
-    target = round(args.two * len(walk))
-    two_slot = set()
-    total = 0
-    for block in rng.sample(sorted(visits), len(visits)):
-        if total + visits[block] <= target:
-            two_slot.add(block)
-            total += visits[block]
-
-    offsets = {}
-    for block in visits:
-        first = rng.randrange(0, 12)
-        offsets[block] = (first, rng.randrange(first + 1, 16))
-
+    tenths = round(10 * args.two)
     records = []
-    for position, block in enumerate(walk):
-        address = args.base + BLOCK * block
-        leaves = position + 1 < len(walk) and walk[position + 1] != block + 1
-        last = int(leaves or rng.random() < 0.5)
-        first, second = offsets[block]
-        if block in two_slot:
-            records.append((address + 2 * first, 0))
-            records.append((address + 2 * second, last))
-        else:
-            records.append((address + 2 * first, last))
-    records = records[:args.branches]
+    blocks = 0
+    two = 0
+    while len(records) < args.branches:
+        start = rng.randrange((args.footprint - 30) // 10) * 10
+        length = 10 * rng.randint(1, 3)
+        turns = rng.randint(2, 40)
+        for turn in range(turns):
+            for k in range(start, start + length):
+                address = args.base + BLOCK * k
+                first = (k * 7) % 12
+                second = first + 1 + (k * 5) % (15 - first)
+                leaves = k == start + length - 1
+                last = int(leaves or rng.random() < 0.5)
+                if (tenths * (k + 1)) // 10 > (tenths * k) // 10:
+                    records.append((address + 2 * first, 0))
+                    records.append((address + 2 * second, last))
+                    two += 1
+                else:
+                    records.append((address + 2 * first, last))
+                blocks += 1
+                if len(records) >= args.branches:
+                    break
+            if len(records) >= args.branches:
+                break
+    if len(records) > args.branches:
+        records = records[:args.branches]
+        two -= 1
 
     header = [f"throughput seed {args.seed} footprint {args.footprint} blocks"
-              f" branches {len(records)} blocks {len(walk)} two-branch {total}"]
+              f" branches {len(records)} blocks {blocks} two-branch {two}"]
     write_trace(args.out, header, records)
 
 

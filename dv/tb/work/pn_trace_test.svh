@@ -1,0 +1,114 @@
+// Runs one trace through the env and measures the stated targets
+class pn_trace_test;
+  pn_env          env;
+  pn_trace        trace;
+  pn_trace_source source;
+  string          name;
+  string          make_target;
+
+  longint         cycle_limit;
+
+  function new(pn_env env, string name, string make_target);
+    this.env = env;
+    this.name = name;
+    this.make_target = make_target;
+  endfunction
+
+  task load(string path, bit follow_outcomes);
+    trace = new(path);
+    if (!trace.load()) $fatal(1, "TEST FAILED: trace %s not loaded", path);
+    source = new(trace, env.fetch);
+    source.follow_outcomes = follow_outcomes;
+    env.fetch.source = source;
+    env.fetch.p_valid = 100;
+    env.fetch.p_corrected = 100;
+    env.no_random_events();             // wrong-path branches resolve as predicted
+    env.backend.p_res2 = 100;
+    cycle_limit = 40 * longint'(trace.size()) + 100000;
+    env.max_cycles = cycle_limit + 50000;
+  endtask
+
+  task start(bit enable);
+    env.fetch.stop = 1;
+    env.start();
+    if (!enable) env.apb_write(REG_CTRL, 32'h0);
+    source.ready_from = env.model.ready_from;
+    env.fetch.stop = 0;
+  endtask
+
+  task run_trace();
+    env.run_until_done(cycle_limit);
+  endtask
+
+  function longint cycles();
+    return source.last_commit - source.ready_from;
+  endfunction
+
+  function real mean_latency();
+    longint sum = 0;
+    foreach (env.backend.commit_latency[k]) sum += env.backend.commit_latency[k];
+    return env.backend.commit_latency.size() ? real'(sum) / env.backend.commit_latency.size() : 0.0;
+  endfunction
+
+  function string cycle_list(longint cycles[$]);
+    string text = "";
+    foreach (cycles[k]) begin
+      if (k == 8) return {text, " ..."};
+      text = {text, $sformatf(" %0d", cycles[k])};
+    end
+    return text;
+  endfunction
+
+  function real percent(longint part, longint whole);
+    return whole ? 100.0 * part / whole : 0.0;
+  endfunction
+
+  function void print_run();
+    $display("%s: trace %s, %0d branches (%0d taken)", name, trace.path, trace.size(), trace.taken);
+    foreach (trace.notes[k]) $display("%s: trace note:%s", name, trace.notes[k]);
+    $display("%s: %0d blocks on the trace path (%0d with two slots), %0d wrong-path blocks, %0d blocks accepted",
+             name, source.blocks, source.two_slot_blocks, source.wrong_blocks, source.accepted_blocks);
+    $display("%s: %0d slots answered on the trace path, %0d slot-1 branches behind a taken slot 0",
+             name, source.slots_answered, source.slots_skipped);
+    $display("%s: %0d cycles from the end of the sweep to the last commit, %0d commits", name, cycles(),
+             env.n_commits);
+    if (source.stalled.size() > 0)
+      $display("%s: retire stall cycles after the sweep:%s", name, cycle_list(source.stalled));
+    if (source.refused.size() > 0)
+      $display("%s: cycles after the sweep with a block refused:%s", name, cycle_list(source.refused));
+  endfunction
+
+  // Every trace branch answered once, every answered branch committed once
+  function void check_complete();
+    longint answered = 0;
+    foreach (source.answered[k]) answered += source.answered[k];
+    env.sb.check(answered == source.slots_answered, "trace branch answered twice");
+    env.sb.check(env.n_retire_stall == source.stalled.size() && env.n_offered_not_ready == source.refused.size(),
+                 "env and trace counts of stall cycles differ");
+    if (source.follow_outcomes) begin
+      env.sb.check(answered == trace.size(), "trace branch never answered",
+                   $sformatf("%0d of %0d", answered, trace.size()));
+      env.sb.check(env.backend.n_misp == source.mispredicts, "mispredicted resolutions differ from the trace",
+                   $sformatf("resolved %0d trace %0d", env.backend.n_misp, source.mispredicts));
+    end
+  endfunction
+
+  function real mpki();
+    return 1000.0 * source.mispredicts / trace.size();
+  endfunction
+
+  function real accuracy_after(int warmup, output longint counted);
+    longint right = 0;
+    counted = 0;
+    for (int k = warmup; k < trace.size(); k++) begin
+      counted++;
+      if (source.predicted[k] == trace.outcome[k]) right++;
+    end
+    return percent(right, counted);
+  endfunction
+
+  function void target(bit met, string what);
+    $display("TARGET %s: %s, measured by make %s", met ? "MET" : "MISSED", what, make_target);
+    env.sb.check(met, "target missed", what);
+  endfunction
+endclass

@@ -1,0 +1,107 @@
+class pn_work_tests;
+  pn_env env;
+  string trace_path;
+  string make_target;
+
+  localparam int WARMUP = 10000;
+  localparam real RETIRE_STALL_LIMIT = 1.0;
+  localparam real ACCURACY_TARGET = 97.0;
+  localparam real COMMIT_LATENCY_LIMIT = 45.0;
+
+  function new(pn_env env);
+    this.env = env;
+  endfunction
+
+  task run(string name);
+    if (!$value$plusargs("TRACE=%s", trace_path)) $fatal(1, "TEST FAILED: no +TRACE given");
+    if (!$value$plusargs("MAKE=%s", make_target)) make_target = "test";
+    case (name)
+      "program": program_trace();
+      "threshold": threshold_trace();
+      "throughput": throughput_trace(1);
+      "throughput_disabled": throughput_trace(0);
+      default: $fatal(1, "TEST FAILED: unknown test %s", name);
+    endcase
+  endtask
+
+  function void gshare_line(pn_trace_test t);
+    pn_gshare g = new();
+    foreach (t.trace.pc[k]) void'(g.predict_update(t.trace.pc[k], t.trace.outcome[k]));
+    $display("%s: mispredictions per 1000 branches: path-based %.2f (%0d), gshare 2^14 x 2-bit, history 14 %.2f (%0d)",
+             t.name, t.mpki(), t.source.mispredicts, g.mpki(), g.misses);
+  endfunction
+
+  function void recovery_line(pn_trace_test t);
+    $display("%s: %0d redirects, corrected block accepted in the redirect cycle %0d, bubbles %0d",
+             t.name, env.model.redirects, env.model.corrected_accepted, env.model.bubbles);
+  endfunction
+
+  // RETIRE STALLS ON A PROGRAM TRACE
+  task program_trace();
+    pn_trace_test t = new(env, "program", make_target);
+    longint cycles;
+    real stall_pct;
+    t.load(trace_path, 1);
+    t.start(1);
+    t.run_trace();
+    cycles = t.cycles();
+    stall_pct = t.percent(env.n_retire_stall, cycles);
+    t.print_run();
+    gshare_line(t);
+    recovery_line(t);
+    $display("%s: retire stall cycles %0d of %0d (%.3f%%), two commits a cycle, warm-up included",
+             t.name, env.n_retire_stall, cycles, stall_pct);
+    t.check_complete();
+    t.target(stall_pct < RETIRE_STALL_LIMIT,
+             $sformatf("retire stalls %.3f%% < %.1f%% on %s", stall_pct, RETIRE_STALL_LIMIT, trace_path));
+    env.finish();
+  endtask
+
+  // ACCURACY ON A THRESHOLD TRACE
+  task threshold_trace();
+    pn_trace_test t = new(env, "threshold", make_target);
+    longint counted;
+    real accuracy;
+    t.load(trace_path, 1);
+    t.start(1);
+    t.run_trace();
+    accuracy = t.accuracy_after(WARMUP, counted);
+    t.print_run();
+    gshare_line(t);
+    recovery_line(t);
+    $display("%s: accuracy %.3f%% over %0d branches after a %0d-branch warm-up, retire stall cycles %0d",
+             t.name, accuracy, counted, WARMUP, env.n_retire_stall);
+    t.check_complete();
+    t.target(accuracy >= ACCURACY_TARGET,
+             $sformatf("accuracy %.3f%% >= %.1f%% after %0d branches on %s", accuracy, ACCURACY_TARGET,
+                       WARMUP, trace_path));
+    env.finish();
+  endtask
+
+  // THROUGHPUT WITH NO REDIRECTS
+  task throughput_trace(bit enable);
+    pn_trace_test t = new(env, enable ? "throughput" : "throughput_disabled", make_target);
+    real latency;
+    longint span;
+    t.load(trace_path, 0);
+    env.backend.delay_min = 38;
+    env.backend.delay_max = 38;
+    t.start(enable);
+    t.run_trace();
+    latency = t.mean_latency();
+    span = t.source.last_accept - t.source.first_accept + 1;
+    t.print_run();
+    $display("%s: CTRL.ENABLE %0d, %.3f answered branches a block, mean accept-to-commit latency %.2f cycles, retire stall cycles %0d",
+             t.name, enable, real'(t.source.slots_answered) / t.source.blocks, latency, env.n_retire_stall);
+    $display("%s: %0d blocks accepted in %0d cycles, %0d cycles with a block refused", t.name,
+             t.source.accepted_blocks, span, env.n_offered_not_ready);
+    env.sb.check(env.model.redirects == 0, "redirect in the throughput run");
+    env.sb.check(latency <= COMMIT_LATENCY_LIMIT, "test condition: mean commit latency above the limit",
+                 $sformatf("%.2f", latency));
+    t.check_complete();
+    t.target(env.n_offered_not_ready == 0 && span == t.source.accepted_blocks,
+             $sformatf("one block accepted every cycle over %0d blocks (%0d branches), %0d refused",
+                       t.source.accepted_blocks, t.trace.size(), env.n_offered_not_ready));
+    env.finish();
+  endtask
+endclass
