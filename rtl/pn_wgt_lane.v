@@ -81,6 +81,7 @@ module pn_wgt_lane #(
   reg [WGT_W-1:0] value_q[0:LANE_ENTRIES-1];
   reg [COUNT_W-1:0] count_q[0:LANE_ENTRIES-1];
   reg [UQ-1:0] pending_q[0:LANE_ENTRIES-1];
+  reg [LANE_ENTRIES-1:0] recent_q;  // touched since the replacement bits last cleared
   reg [ENTRY_W-1:0] victim_ptr_q;
 
   // SUB-BANK WANTS
@@ -88,6 +89,9 @@ module pn_wgt_lane #(
   reg [SUBBANKS-1:0] want_write_q;
   reg [ENTRY_W-1:0] want_entry_q[0:SUBBANKS-1];
   reg [SUBROW_W-1:0] want_row_q[0:SUBBANKS-1];
+  reg [SUBBANKS-1:0] cover_valid_q;  // a held row whose prediction reads the lane serves
+  reg [ENTRY_W-1:0] cover_entry_q[0:SUBBANKS-1];
+  reg [SUBROW_W-1:0] cover_row_q[0:SUBBANKS-1];
 
   // FORWARDING
   reg [1:0] forward_hit_q;
@@ -114,15 +118,25 @@ module pn_wgt_lane #(
   reg [1:0] forward_hit_p0;
   reg [WGT_W-1:0] forward0_p0;
   reg [WGT_W-1:0] forward1_p0;
+  reg [ENTRY_W-1:0] hit_entry0_p0;
+  reg [ENTRY_W-1:0] hit_entry1_p0;
 
   always @* begin
-    forward0_p0 = {WGT_W{1'b0}};
-    forward1_p0 = {WGT_W{1'b0}};
+    forward0_p0   = {WGT_W{1'b0}};
+    forward1_p0   = {WGT_W{1'b0}};
+    hit_entry0_p0 = {ENTRY_W{1'b0}};
+    hit_entry1_p0 = {ENTRY_W{1'b0}};
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
       match0_p0[e] = rvalid_p0[0] & valid_q[e] & (row_q[e] == row0_p0);
       match1_p0[e] = rvalid_p0[1] & valid_q[e] & (row_q[e] == row1_p0);
-      if (match0_p0[e] & known_q[e]) forward0_p0 = forward0_p0 | value_q[e];
-      if (match1_p0[e] & known_q[e]) forward1_p0 = forward1_p0 | value_q[e];
+      if (match0_p0[e] & known_q[e]) begin
+        forward0_p0   = forward0_p0 | value_q[e];
+        hit_entry0_p0 = hit_entry0_p0 | e[ENTRY_W-1:0];
+      end
+      if (match1_p0[e] & known_q[e]) begin
+        forward1_p0   = forward1_p0 | value_q[e];
+        hit_entry1_p0 = hit_entry1_p0 | e[ENTRY_W-1:0];
+      end
     end
     forward_hit_p0[0] = |(match0_p0 & known_q);
     forward_hit_p0[1] = |(match1_p0 & known_q);
@@ -138,44 +152,38 @@ module pn_wgt_lane #(
   reg [SUBROW_W-1:0] pred_row_p0[0:SUBBANKS-1];
   reg [LANE_ENTRIES-1:0] write_done_p0;
   reg [LANE_ENTRIES-1:0] read_issue_p0;
-  reg use0;
-  reg use1;
+  reg [SUBBANKS-1:0] use0_p0;
+  reg [SUBBANKS-1:0] use1_p0;
+  reg [SUBBANKS-1:0] covered_p0;
   reg same_row;
 
   always @* begin
     write_done_p0 = {LANE_ENTRIES{1'b0}};
     read_issue_p0 = {LANE_ENTRIES{1'b0}};
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      use0 = rvalid_p0[0] & (row0_p0[SUB_W-1:0] == b[SUB_W-1:0]);
-      use1 = rvalid_p0[1] & (row1_p0[SUB_W-1:0] == b[SUB_W-1:0]);
-      busy_p0[b] = use0 | use1;
-      pred_row_p0[b] = use0 ? row0_p0[LOG2N-1:SUB_W] : row1_p0[LOG2N-1:SUB_W];
+      use0_p0[b] = rvalid_p0[0] & (row0_p0[SUB_W-1:0] == b[SUB_W-1:0]);
+      use1_p0[b] = rvalid_p0[1] & (row1_p0[SUB_W-1:0] == b[SUB_W-1:0]);
+      busy_p0[b] = use0_p0[b] | use1_p0[b];
+      pred_row_p0[b] = use0_p0[b] ? row0_p0[LOG2N-1:SUB_W] : row1_p0[LOG2N-1:SUB_W];
       same_row = (pred_row_p0[b] == want_row_q[b]);
+
+      // A prediction read of the cover row is served from the lane, so the
+      // sub-bank is free for the lane's own access.
+      covered_p0[b] = busy_p0[b] & cover_valid_q[b] & (pred_row_p0[b] == cover_row_q[b]);
       want_live_p0[b] = want_valid_q[b] & (want_write_q[b] ? dirty_q[want_entry_q[b]] :
                                            waiting_q[want_entry_q[b]] & ~arrive_q[want_entry_q[b]]);
-      lane_go_p0[b] = want_live_p0[b] & ~busy_p0[b] & ~sweep_q;
+      lane_go_p0[b] = want_live_p0[b] & (~busy_p0[b] | covered_p0[b]) & ~sweep_q;
       in_place_p0[b] = want_live_p0[b] & want_write_q[b] & busy_p0[b] & same_row & ~sweep_q;
-      served_p0[b] = want_live_p0[b] & (~busy_p0[b] | same_row);
+      served_p0[b] = want_live_p0[b] & (~busy_p0[b] | covered_p0[b] | same_row);
 
       ram_ce_p0[b] = sweep_q | busy_p0[b] | lane_go_p0[b];
       ram_we_p0[b] = sweep_q | (lane_go_p0[b] & want_write_q[b]) | in_place_p0[b];
       ram_addr_p0[b*SUBROW_W+:SUBROW_W] = sweep_q ? sweep_row_q :
-                                          busy_p0[b] ? pred_row_p0[b] : want_row_q[b];
+                                          lane_go_p0[b] ? want_row_q[b] : pred_row_p0[b];
       ram_wdata_p0[b*WGT_W+:WGT_W] = sweep_q ? {WGT_W{1'b0}} : value_q[want_entry_q[b]];
 
       if ((lane_go_p0[b] & want_write_q[b]) | in_place_p0[b]) write_done_p0[want_entry_q[b]] = 1'b1;
       if (lane_go_p0[b] & ~want_write_q[b]) read_issue_p0[want_entry_q[b]] = 1'b1;
-    end
-  end
-
-  // OLD VALUE ARRIVAL
-  reg [WGT_W-1:0] arrive_data[0:LANE_ENTRIES-1];
-  reg [WGT_W-1:0] settled[0:LANE_ENTRIES-1];
-
-  always @* begin
-    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      arrive_data[e] = ram_rdata_p1[row_q[e][SUB_W-1:0]*WGT_W+:WGT_W];
-      settled[e] = settle(arrive_data[e], sign_q[e], count_q[e]);
     end
   end
 
@@ -184,6 +192,10 @@ module pn_wgt_lane #(
   reg [LANE_ENTRIES-1:0] op_match1;
   reg [LANE_ENTRIES-1:0] free_cand;
   reg [LANE_ENTRIES-1:0] free_cand1;
+  reg [LANE_ENTRIES-1:0] stale0;
+  reg [LANE_ENTRIES-1:0] stale1;
+  reg [LANE_ENTRIES-1:0] pool0;
+  reg [LANE_ENTRIES-1:0] pool1;
   reg found0;
   reg found1;
   reg [ENTRY_W-1:0] victim0;
@@ -195,17 +207,19 @@ module pn_wgt_lane #(
       op_match1[e] = valid_q[e] & (row_q[e] == op_row1);
     end
     free_cand = (~valid_q | (known_q & ~dirty_q)) & ~op_match0 & ~op_match1;
+    stale0 = free_cand & ~recent_q;
+    pool0 = (|stale0) ? stale0 : free_cand;
 
     found0 = 1'b0;
     victim0 = {ENTRY_W{1'b0}};
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found0 && free_cand[e] && e >= victim_ptr_q) begin
+      if (!found0 && pool0[e] && e >= victim_ptr_q) begin
         found0  = 1'b1;
         victim0 = e[ENTRY_W-1:0];
       end
     end
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found0 && free_cand[e]) begin
+      if (!found0 && pool0[e]) begin
         found0  = 1'b1;
         victim0 = e[ENTRY_W-1:0];
       end
@@ -213,16 +227,18 @@ module pn_wgt_lane #(
 
     free_cand1 = free_cand;
     free_cand1[victim0] = 1'b0;
+    stale1 = free_cand1 & ~recent_q;
+    pool1 = (|stale1) ? stale1 : free_cand1;
     found1 = 1'b0;
     victim1 = {ENTRY_W{1'b0}};
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found1 && free_cand1[e] && e >= victim_ptr_q) begin
+      if (!found1 && pool1[e] && e >= victim_ptr_q) begin
         found1  = 1'b1;
         victim1 = e[ENTRY_W-1:0];
       end
     end
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found1 && free_cand1[e]) begin
+      if (!found1 && pool1[e]) begin
         found1  = 1'b1;
         victim1 = e[ENTRY_W-1:0];
       end
@@ -232,10 +248,10 @@ module pn_wgt_lane #(
   // OP TAKE
   wire hit0 = |op_match0;
   wire held0 = |(op_match0 & known_q);
-  wire wait_ok0 = |(op_match0 & waiting_q & ~arrive_now & (op_inc[0] ? sign_q : ~sign_q));
+  wire wait_ok0 = |(op_match0 & waiting_q & (op_inc[0] ? sign_q : ~sign_q));
   wire hit1 = |op_match1;
   wire held1 = |(op_match1 & known_q);
-  wire wait_ok1 = |(op_match1 & waiting_q & ~arrive_now & (op_inc[1] ? sign_q : ~sign_q));
+  wire wait_ok1 = |(op_match1 & waiting_q & (op_inc[1] ? sign_q : ~sign_q));
   wire same_row01 = (op_row1 == op_row0);
 
   wire take0 = op_valid[0] & ~sweep_q & (held0 | wait_ok0 | (~hit0 & found0));
@@ -249,18 +265,49 @@ module pn_wgt_lane #(
 
   assign op_take = {take1, take0};
 
+  wire [LANE_ENTRIES-1:0] alloc0_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc0} << victim0;
+  wire [LANE_ENTRIES-1:0] alloc1_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc1} << victim_op1;
+
+  // COVER FILL
+  // A lane access blocked by prediction reads of a row the lane does not hold
+  // loads that row into a free entry from the read itself. The row then becomes
+  // the sub-bank's cover, and its next prediction read frees the sub-bank.
+  wire [SUBBANKS-1:0] blocked_p0 = want_live_p0 & busy_p0 & ~covered_p0 & ~in_place_p0 & ~served_p0;
+  wire fill0_p0 = |(blocked_p0 & use0_p0) & ~|match0_p0;
+  wire fill1_p0 = |(blocked_p0 & use1_p0) & ~|match1_p0;
+  wire fill_p0 = (fill0_p0 | fill1_p0) & ~alloc0 & ~alloc1 & found0 & ~sweep_q;
+  wire [LOG2N-1:0] fill_row_p0 = fill0_p0 ? row0_p0 : row1_p0;
+  wire [LANE_ENTRIES-1:0] fill_sel = {{(LANE_ENTRIES - 1) {1'b0}}, fill_p0} << victim0;
+  wire [LANE_ENTRIES-1:0] apply0 = {LANE_ENTRIES{take0}} & op_match0;
+  wire [LANE_ENTRIES-1:0] apply1 = {LANE_ENTRIES{take1}} & op_match1;
+
   wire [UQ-1:0] entry0_onehot = {{(UQ - 1) {1'b0}}, 1'b1} << op_entry0;
   wire [UQ-1:0] entry1_onehot = {{(UQ - 1) {1'b0}}, 1'b1} << op_entry1;
 
+  // OLD VALUE ARRIVAL
+  reg [COUNT_W-1:0] merged[0:LANE_ENTRIES-1];
+  reg [WGT_W-1:0] arrive_data[0:LANE_ENTRIES-1];
+  reg [WGT_W-1:0] settled[0:LANE_ENTRIES-1];
+
+  always @* begin
+    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
+      merged[e] = {{(COUNT_W - 1) {1'b0}}, apply0[e]} + {{(COUNT_W - 1) {1'b0}}, apply1[e]};
+      arrive_data[e] = ram_rdata_p1[row_q[e][SUB_W-1:0]*WGT_W+:WGT_W];
+      settled[e] = settle(arrive_data[e], sign_q[e], count_q[e] + merged[e]);
+    end
+  end
+
   // TAKE-EFFECT REPORT
-  reg  [UQ-1:0] done;
+  reg [UQ-1:0] done;
 
   always @* begin
     done = {UQ{1'b0}};
     if (take0 & held0) done = done | entry0_onehot;
     if (take1 & held1) done = done | entry1_onehot;
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (arrive_now[e]) done = done | pending_q[e];
+      if (arrive_now[e])
+        done = done | pending_q[e] | (apply0[e] ? entry0_onehot : {UQ{1'b0}}) |
+          (apply1[e] ? entry1_onehot : {UQ{1'b0}});
     end
   end
 
@@ -328,10 +375,6 @@ module pn_wgt_lane #(
   end
 
   // ENTRY UPDATE
-  wire [LANE_ENTRIES-1:0] alloc0_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc0} << victim0;
-  wire [LANE_ENTRIES-1:0] alloc1_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc1} << victim_op1;
-  wire [LANE_ENTRIES-1:0] apply0 = {LANE_ENTRIES{take0}} & op_match0;
-  wire [LANE_ENTRIES-1:0] apply1 = {LANE_ENTRIES{take1}} & op_match1;
   wire [COUNT_W-1:0] new_count = {{(COUNT_W - 2) {1'b0}}, merge_new, ~merge_new};
 
   genvar g;
@@ -340,8 +383,6 @@ module pn_wgt_lane #(
     for (g = 0; g < LANE_ENTRIES; g = g + 1) begin : g_entry
       wire [WGT_W-1:0] value_after0 = apply0[g] ? step(value_q[g], op_inc[0]) : value_q[g];
       wire [WGT_W-1:0] value_after1 = apply1[g] ? step(value_after0, op_inc[1]) : value_after0;
-      wire [COUNT_W-1:0] merged = {{(COUNT_W - 1) {1'b0}}, apply0[g]} +
-                                  {{(COUNT_W - 1) {1'b0}}, apply1[g]};
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -365,13 +406,19 @@ module pn_wgt_lane #(
           sign_q[g]    <= op_inc[1];
           count_q[g]   <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
           pending_q[g] <= entry1_onehot;
+        end else if (fill_sel[g]) begin
+          valid_q[g]   <= 1'b1;
+          known_q[g]   <= 1'b0;
+          dirty_q[g]   <= 1'b0;
+          count_q[g]   <= {COUNT_W{1'b0}};
+          pending_q[g] <= {UQ{1'b0}};
         end else if (arrive_now[g]) begin
           known_q[g]   <= 1'b1;
           dirty_q[g]   <= (settled[g] != arrive_data[g]);
           count_q[g]   <= {COUNT_W{1'b0}};
           pending_q[g] <= {UQ{1'b0}};
         end else if (waiting_q[g]) begin
-          count_q[g] <= count_q[g] + merged;
+          count_q[g] <= count_q[g] + merged[g];
           pending_q[g] <= pending_q[g] | (apply0[g] ? entry0_onehot : {UQ{1'b0}}) |
                           (apply1[g] ? entry1_onehot : {UQ{1'b0}});
         end else if (valid_q[g]) begin
@@ -384,6 +431,8 @@ module pn_wgt_lane #(
           row_q[g] <= op_row0;
         end else if (alloc1_sel[g]) begin
           row_q[g] <= op_row1;
+        end else if (fill_sel[g]) begin
+          row_q[g] <= fill_row_p0;
         end
 
         if (arrive_now[g]) begin
@@ -395,14 +444,28 @@ module pn_wgt_lane #(
     end
   endgenerate
 
+  // An entry allocated on the row of this cycle's prediction read takes its
+  // old value from that read.
+  wire alloc_ride0 = (rvalid_p0[0] & (op_row0 == row0_p0)) | (rvalid_p0[1] & (op_row0 == row1_p0));
+  wire alloc_ride1 = (rvalid_p0[0] & (op_row1 == row0_p0)) | (rvalid_p0[1] & (op_row1 == row1_p0));
+
+  // replacement bits
+  wire [LANE_ENTRIES-1:0] touched = ((match0_p0 | match1_p0) & known_q) | apply0 | apply1 |
+      alloc0_sel | alloc1_sel | fill_sel;
+  wire [LANE_ENTRIES-1:0] recent_d = (((alloc0 | fill_p0) & ~|stale0) ? {LANE_ENTRIES{1'b0}} :
+      recent_q) | touched;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       arrive_q     <= {LANE_ENTRIES{1'b0}};
+      recent_q     <= {LANE_ENTRIES{1'b0}};
       victim_ptr_q <= {ENTRY_W{1'b0}};
     end else begin
-      arrive_q <= ride_p0 | read_issue_p0;
+      arrive_q <= ride_p0 | read_issue_p0 | (alloc0_sel & {LANE_ENTRIES{alloc_ride0}}) |
+          (alloc1_sel & {LANE_ENTRIES{alloc_ride1}}) | fill_sel;
+      recent_q <= recent_d;
       if (alloc1) victim_ptr_q <= victim_op1 + 1'b1;
-      else if (alloc0) victim_ptr_q <= victim0 + 1'b1;
+      else if (alloc0 | fill_p0) victim_ptr_q <= victim0 + 1'b1;
     end
   end
 
@@ -421,6 +484,41 @@ module pn_wgt_lane #(
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       want_entry_q[b] <= want_entry_d[b];
       want_row_q[b]   <= row_q[want_entry_d[b]][LOG2N-1:SUB_W];
+    end
+  end
+
+  // COVER REGISTERS
+  wire [LANE_ENTRIES-1:0] realloc = alloc0_sel | alloc1_sel | fill_sel;
+  reg [SUBBANKS-1:0] cover_valid_d;
+  reg [ENTRY_W-1:0] cover_entry_d[0:SUBBANKS-1];
+
+  always @* begin
+    for (b = 0; b < SUBBANKS; b = b + 1) begin
+      if (use0_p0[b] & forward_hit_p0[0]) begin
+        cover_entry_d[b] = hit_entry0_p0;
+        cover_valid_d[b] = ~realloc[hit_entry0_p0];
+      end else if (use1_p0[b] & forward_hit_p0[1]) begin
+        cover_entry_d[b] = hit_entry1_p0;
+        cover_valid_d[b] = ~realloc[hit_entry1_p0];
+      end else begin
+        cover_entry_d[b] = cover_entry_q[b];
+        cover_valid_d[b] = cover_valid_q[b] & ~realloc[cover_entry_q[b]];
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cover_valid_q <= {SUBBANKS{1'b0}};
+    end else begin
+      cover_valid_q <= cover_valid_d;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (b = 0; b < SUBBANKS; b = b + 1) begin
+      cover_entry_q[b] <= cover_entry_d[b];
+      cover_row_q[b]   <= row_q[cover_entry_d[b]][LOG2N-1:SUB_W];
     end
   end
 

@@ -17,6 +17,7 @@ module tb_wgt;
   localparam integer WGT_MAX = 127;
   localparam integer WGT_MIN = -128;
   localparam integer DRAIN_LIMIT = 4000;
+  localparam integer SATURATE_UP = 1600;  // updates of +1, then twice as many of -1
 
   typedef enum int {
     MODE_RANDOM,
@@ -205,7 +206,11 @@ module tb_wgt;
     function int op_row_of(int bank);
       case (mode)
         MODE_OPPOSITE: return hot[bank][0];
-        MODE_SATURATE: return hot[bank][$urandom_range(1)];
+        MODE_SATURATE: begin
+          // more rows than lane entries, so merged counts meet the limits too
+          if ($urandom_range(9) == 0) return $urandom_range(NROWS - 1);
+          return hot[bank][$urandom_range(7)];
+        end
         MODE_LOOP: begin
           // rows of the loop's sub-banks other than the loop rows, plus the loop rows
           int r = hot[bank][$urandom_range(7)];
@@ -223,7 +228,7 @@ module tb_wgt;
     function bit op_inc_of(int bank, int n);
       case (mode)
         MODE_OPPOSITE: return ((n / (1 + bank % 3)) % 2) == 0;
-        MODE_SATURATE: return n < 300;
+        MODE_SATURATE: return n < SATURATE_UP;
         default: return $urandom_range(1);
       endcase
     endfunction
@@ -532,7 +537,7 @@ module tb_wgt;
     requests_on = 1'b1;
     pushes_on = 1'b1;
     push_rate = 1;
-    while (update_n < 600) step_cycle();
+    while (update_n < 3 * SATURATE_UP) step_cycle();
     drain("saturate", cycles);
 
     // every sub-bank pair
