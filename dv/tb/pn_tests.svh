@@ -591,8 +591,9 @@ class pn_tests;
       int live;
       env.run($urandom_range(3, 30));
       live = env.model.live_count();
-      if (live > cfg.ring / 2 || env.backend.live_q.size() == 0) continue;
-      env.backend.stale_tag = (env.backend.live_q[0].tag - 1 - $urandom_range(0, 3)) & (cfg.ring - 1);
+      if (live > cfg.ring - 4) continue;
+      env.backend.stale_tag = (env.model.head_tag - 1 - $urandom_range(0, cfg.ring - 4 - live)) & (cfg.ring - 1);
+      if (env.model.age_of(env.backend.stale_tag) >= 0) $fatal(1, "TEST FAILED: stale tag %0d is live", env.backend.stale_tag);
       env.backend.stale_sqa = k % 3 == 0;
       env.step();
     end
