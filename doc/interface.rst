@@ -308,8 +308,9 @@ combinational ready term is forced low. No port accepts a transfer in reset.
 
 On leaving reset the block clears every weight to zero, all sub-banks in
 parallel, in N/4 cycles (256). During this sweep STATUS.SWEEP_BUSY is 1,
-``pn_req_ready_p0`` and ``pn_cmt_ready`` are low, and APB is served. Ready rises
-in the cycle after the sweep ends. After reset, SR, SG, R, G and path are zero,
+``pn_req_ready_p0`` and ``pn_cmt_ready`` are low, and APB is served. Both ready outputs
+rise together in the first cycle after the sweep, which is the first cycle in
+which STATUS.SWEEP_BUSY reads 0. After reset, SR, SG, R, G and path are zero,
 the ring and update queue are empty, CTRL.ENABLE is 1, THETA is 73 and the
 counters are zero. Resolutions, squash-afters, commits and flushes presented
 during reset or the sweep are ignored (no tag is live then). There is one clock

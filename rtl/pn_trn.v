@@ -98,9 +98,10 @@ module pn_trn #(
   reg [1:0] pn_trn_valid_t1;
   reg [1:0] pn_trn_taken_t1;
 
-  assign pn_trn_cmt_fire_t0[0] = pn_cmt_valid[0] & pn_trn_ready_q;
-  assign pn_trn_cmt_fire_t0[1] = pn_cmt_valid[1] & pn_cmt_valid[0] & pn_trn_ready_q;
-  assign pn_cmt_ready = pn_trn_ready_q;
+  // The sweep flag is a register too, so ready rises with request ready.
+  assign pn_cmt_ready = pn_trn_ready_q & ~pn_wgt_sweep;
+  assign pn_trn_cmt_fire_t0[0] = pn_cmt_valid[0] & pn_cmt_ready;
+  assign pn_trn_cmt_fire_t0[1] = pn_cmt_valid[1] & pn_cmt_valid[0] & pn_cmt_ready;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -336,13 +337,13 @@ module pn_trn #(
     if (!rst_n) begin
       pn_trn_ready_q <= 1'b0;
     end else begin
-      pn_trn_ready_q <= ~pn_wgt_sweep & (pn_trn_room_next >= pn_trn_need_t0);
+      pn_trn_ready_q <= pn_trn_room_next >= pn_trn_need_t0;
     end
   end
 
   // EVENTS
   assign pn_trn_ev_cmt   = {1'b0, pn_trn_cmt_fire_t0[0]} + {1'b0, pn_trn_cmt_fire_t0[1]};
   assign pn_trn_ev_misp  = {1'b0, pn_trn_misp_t1[0]} + {1'b0, pn_trn_misp_t1[1]};
-  assign pn_trn_ev_stall = pn_cmt_valid[0] & ~pn_trn_ready_q;
+  assign pn_trn_ev_stall = pn_cmt_valid[0] & ~pn_cmt_ready;
 
 endmodule

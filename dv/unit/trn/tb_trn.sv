@@ -290,8 +290,8 @@ class trn_env;
   // REGISTERED OUTPUTS
   function void check_registered();
     int level = model.level();
-    check(vif.pn_cmt_ready === ready_exp, $sformatf(
-          "ready %b, expected %b", vif.pn_cmt_ready, ready_exp));
+    check(vif.pn_cmt_ready === (ready_exp && !vif.pn_wgt_sweep), $sformatf(
+          "ready %b, expected %b", vif.pn_cmt_ready, ready_exp && !vif.pn_wgt_sweep));
     check(vif.pn_trn_uq_level === (UQ_W + 1)'(level), $sformatf(
           "queue level %0d, expected %0d", vif.pn_trn_uq_level, level));
     for (int k = 1; k <= H; k++) begin
@@ -459,13 +459,13 @@ class trn_env;
     int misp = 0;
     int fires;
 
-    fire_exp[0] = offer_valid[0] && ready_exp;
-    fire_exp[1] = offer_valid[1] && ready_exp;
+    fire_exp[0] = offer_valid[0] && ready_exp && !sweep;
+    fire_exp[1] = offer_valid[1] && ready_exp && !sweep;
     fires = int'(fire_exp[0]) + int'(fire_exp[1]);
     check(vif.pn_trn_cmt_fire_t0 === fire_exp, $sformatf(
           "fire %b, expected %b", vif.pn_trn_cmt_fire_t0, fire_exp));
     check(vif.pn_trn_ev_cmt === 2'(fires), "commit event count");
-    check(vif.pn_trn_ev_stall === (offer_valid[0] && !ready_exp), "stall event");
+    check(vif.pn_trn_ev_stall === (offer_valid[0] && !(ready_exp && !sweep)), "stall event");
     if (offer_valid[0] && !ready_exp && !sweep && !reset_now) cov_credit_stall++;
     if (fires == 2) cov_pairs++;
 
@@ -512,7 +512,7 @@ class trn_env;
       in_t1.push_back(at_t0[s]);
     end
     next_tag += fires;
-    ready_exp = !sweep && (UQ - model.level() - fires >= 2);
+    ready_exp = UQ - model.level() - fires >= 2;
   endfunction
 
   function void reset_state();
