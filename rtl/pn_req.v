@@ -126,9 +126,10 @@ module pn_req #(
       {row_1[LOG2N-1:1], ~row_1[0]} : row_1;
 
   assign pn_req_row_p0 = {row_1_moved, row_0};
-  // Reads start on valid alone, so the late redirect term of ready stays out of
-  // the macro enables. A read of a refused block is dropped in P1.
-  assign pn_req_rvalid_p0 = pn_req_slot_valid_p0 & {2{pn_req_valid_p0 & ~pn_wgt_sweep}};
+  // Reads follow acceptance, redirect term included. A refused block must not
+  // read, because a block held at a full ring would keep its sub-banks busy and
+  // starve the lanes that drain the ring.
+  assign pn_req_rvalid_p0 = pn_req_slot_valid_p0 & {2{pn_req_fire_p0}};
 
   // P1
   always @(posedge clk or negedge rst_n) begin

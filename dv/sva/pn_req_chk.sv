@@ -114,11 +114,7 @@ module pn_req_chk #(
 
   a_read_valid :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pn_req_rvalid_p0 == (pn_req_slot_valid_p0 & {2{pn_req_valid_p0 && !pn_wgt_sweep}}));
-
-  a_accept_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      pn_req_fire_p0 |-> pn_req_rvalid_p0 == pn_req_slot_valid_p0);
+      pn_req_rvalid_p0 == (pn_req_slot_valid_p0 & {2{pn_req_fire_p0}}));
 
   a_row_0 :
   assert property (@(posedge clk) disable iff (!rst_n) pn_req_rvalid_p0[0] |-> row_0 == hash_0);
