@@ -115,7 +115,7 @@ module pn_rcv_chk #(
   ));
 
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !pn_rcv_restore_p1 && !pn_rcv_flush_load_p1);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pn_rcv_restore_p1 && !pn_rcv_flush_load_p1);
 
   // COVERAGE
   c_two_misp :

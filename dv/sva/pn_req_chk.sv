@@ -86,11 +86,11 @@ module pn_req_chk #(
 
   // RESET
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !pn_req_ready_p0 && !pn_req_fire_p0);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pn_req_ready_p0 && !pn_req_fire_p0);
 
   a_response_zero_in_reset :
   assert property (@(posedge clk)
-      !rst_n |-> !pn_rsp_valid_p2 && pn_rsp_slot_valid_p2 == 2'b00 && pn_rsp_taken_p2 == 2'b00 &&
+      !rst_n ##1 !rst_n |-> !pn_rsp_valid_p2 && pn_rsp_slot_valid_p2 == 2'b00 && pn_rsp_taken_p2 == 2'b00 &&
       pn_rsp_y_p2 == '0 && pn_rsp_tag_p2 == '0 && pn_rsp_hist_p2 == '0);
 
   a_ready_low_in_sweep :

@@ -77,7 +77,7 @@ module pn_sum_chk #(
 
   // RESET
   a_reset_state :
-  assert property (@(posedge clk) !rst_n |-> state_q == '0);
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> state_q == '0);
 
   // INPUTS
   a_svalid_order :

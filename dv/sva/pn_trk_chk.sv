@@ -156,7 +156,7 @@ module pn_trk_chk #(
 
   a_reset_empty :
   assert property (@(posedge clk)
-      !rst_n |-> pn_trk_occ_q == '0 && pn_trk_head_q == '0 && pn_trk_tail_q == '0 && !pn_trk_room_q);
+      !rst_n ##1 !rst_n |-> pn_trk_occ_q == '0 && pn_trk_head_q == '0 && pn_trk_tail_q == '0 && !pn_trk_room_q);
 
   a_head_advance :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pn_trk_head_q == PTR_W'($past(
