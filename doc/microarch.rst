@@ -75,7 +75,8 @@ Request pipeline (pn_req):
 signal                     width  to      meaning
 =========================  =====  ======  ==========================================
 pn_req_fire_p0             1      trk     block accepted this cycle
-pn_req_rvalid_p0           2      wgt     slot s reads the table this cycle
+pn_req_rvalid_p0           2      wgt     slot s reads the table this cycle (only
+                                          for an accepted block)
 pn_req_row_p0              2*L    wgt     rows of slot 1, slot 0 (slot 1 after the
                                           sub-bank rule)
 pn_req_valid_p1            1      sum,    block in P1, before the kill
@@ -142,8 +143,9 @@ signal                      width  to      meaning
 ==========================  =====  ======  ==========================================
 pn_rcv_redirect             1      trk     a redirect wins this cycle (no flush)
 pn_rcv_redirect_tag         TAG_W  trk     the winner w
-pn_rcv_redirect_keep        1      trk     restore the state after w with d kept
-                                           (squash-after), else flipped
+pn_rcv_redirect_keep        1      trk     the winner is a squash-after (the ring
+                                           picks the kept or flipped state by the
+                                           entry's redirected flag)
 pn_rcv_room                 1      req     redirect this cycle and the winner's age
                                            is at most RING - 3
 pn_rcv_flush                1      trk     flush this cycle (empty the ring after
@@ -220,4 +222,8 @@ in parity bank t[0] at index t >> 1, so the two branches of a block and the two
 commits of a cycle always use different banks. Each bank has three 1R1W RAMs of
 RING/2 words: the flipped checkpoint (CKPT_W bits), the kept-direction state
 (CKPT_W bits, read by squash-after) and the prediction weights (PWGT_W bits).
-Row, y and d sit in flops.
+Row, y and d sit in flops, with a redirected flag per entry. The flag is cleared
+at allocation and set when a misprediction of the entry wins a redirect. A
+squash-after of an entry reads both checkpoint RAMs and takes the flipped state
+when the flag is set, because the surviving path then carries the opposite
+direction.
