@@ -36,33 +36,43 @@ $(TRACE_DIR) $(WORK_DIR):
 	@mkdir -p $@
 
 # TRACE-DRIVEN TESTS
+# make test runs the first CUT_BRANCHES branches of each program trace, one
+# threshold seed and the full throughput trace. make targets runs every trace
+# in full and prints the measured targets.
 WORK_SIM = $(SIM) -f dv/tb/work/tb.f --top tb_work
-WORK_TESTS :=
+CUT_BRANCHES := 20000
+TARGET_TESTS :=
 
 define program_test
-WORK_TESTS += trace_$(1)
-trace_$(1)_CMD = $$(WORK_SIM) +TEST=program +TRACE=$(TRACE_DIR)/$(1).trace +MAKE=build/test/trace_$(1).status
+TESTS += trace_$(1)
+trace_$(1)_CMD = $$(WORK_SIM) +TEST=program +TRACE=$(TRACE_DIR)/$(1).trace +BRANCHES=$(CUT_BRANCHES) \
+  +MAKE=build/test/trace_$(1).status
 build/test/trace_$(1).status: $(TRACE_DIR)/$(1).trace
+
+TARGET_TESTS += target_$(1)
+target_$(1)_CMD = $$(WORK_SIM) +TEST=program +TRACE=$(TRACE_DIR)/$(1).trace +MAKE=build/test/target_$(1).status
+build/test/target_$(1).status: $(TRACE_DIR)/$(1).trace
 endef
 
 define threshold_test
-WORK_TESTS += threshold_$(1)
-threshold_$(1)_CMD = $$(WORK_SIM) +TEST=threshold +TRACE=$(TRACE_DIR)/threshold_$(1).trace +MAKE=build/test/threshold_$(1).status
+TARGET_TESTS += threshold_$(1)
+threshold_$(1)_CMD = $$(WORK_SIM) +TEST=threshold +TRACE=$(TRACE_DIR)/threshold_$(1).trace \
+  +MAKE=build/test/threshold_$(1).status
 build/test/threshold_$(1).status: $(TRACE_DIR)/threshold_$(1).trace
 endef
 
 $(foreach p,$(PROGRAMS),$(eval $(call program_test,$(p))))
 $(foreach s,$(THRESHOLD_SEEDS),$(eval $(call threshold_test,$(s))))
 
-WORK_TESTS += throughput throughput_disabled
+TARGET_TESTS += throughput throughput_disabled
 throughput_CMD = $(WORK_SIM) +TEST=throughput +TRACE=$(THROUGHPUT_TRACE) +MAKE=build/test/throughput.status
 throughput_disabled_CMD = $(WORK_SIM) +TEST=throughput_disabled +TRACE=$(THROUGHPUT_TRACE) \
   +MAKE=build/test/throughput_disabled.status
 build/test/throughput.status build/test/throughput_disabled.status: $(THROUGHPUT_TRACE)
 
-TESTS += $(WORK_TESTS)
+TESTS += threshold_1 throughput
 
-# Runs the trace tests alone and prints every measured target
 .PHONY: targets
-targets: $(foreach t,$(WORK_TESTS),build/test/$(t).status)
-	@grep -h '^TARGET' $(foreach t,$(WORK_TESTS),build/test/$(t).log)
+targets: $(foreach t,$(TARGET_TESTS),build/test/$(t).status)
+	@grep -h '^TARGET' $(foreach t,$(TARGET_TESTS),build/test/$(t).log)
+	@! grep -L '^TEST PASSED' $(foreach t,$(TARGET_TESTS),build/test/$(t).log) | grep .

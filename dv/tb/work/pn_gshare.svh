@@ -1,4 +1,3 @@
-// Reference gshare: two-bit counters indexed by PC xor global history
 class pn_gshare;
   int unsigned index_bits;
   bit [1:0]    counter[];

@@ -1,9 +1,9 @@
-// One executed conditional branch per line: "<pc hex> <0|1>", '#' starts a comment
 class pn_trace;
   string     path;
   bit [38:0] pc[];
   bit        outcome[];
   int        taken;
+  bit        complete;                  // every record was read
   string     notes[$];
 
   function new(string path);
@@ -14,8 +14,8 @@ class pn_trace;
     return pc.size();
   endfunction
 
-  // Returns 0 with a message when the file is missing or a line is malformed
-  function bit load();
+  // A record is "<pc hex> <0|1>"; returns 0 on a missing file or a bad line
+  function bit load(int limit = 0);
     int           fd;
     int           line_no = 0;
     string        line;
@@ -30,7 +30,7 @@ class pn_trace;
       return 0;
     end
 
-    while ($fgets(line, fd) > 0) begin
+    while ((limit == 0 || pcs.size() < limit) && $fgets(line, fd) > 0) begin
       line_no++;
       if (line.len() == 0 || line[0] == "\n") continue;
       if (line[0] == "#") begin
@@ -47,6 +47,7 @@ class pn_trace;
       outcomes.push_back(bit_value[0]);
       taken += bit_value;
     end
+    complete = $fgets(line, fd) <= 0;
     $fclose(fd);
 
     if (pcs.size() == 0) begin

@@ -1,4 +1,3 @@
-// Runs one trace through the env and measures the stated targets
 class pn_trace_test;
   pn_env          env;
   pn_trace        trace;
@@ -14,9 +13,10 @@ class pn_trace_test;
     this.make_target = make_target;
   endfunction
 
-  task load(string path, bit follow_outcomes);
+  // limit keeps the first branches of the trace, 0 keeps them all
+  task load(string path, bit follow_outcomes, int limit);
     trace = new(path);
-    if (!trace.load()) $fatal(1, "TEST FAILED: trace %s not loaded", path);
+    if (!trace.load(limit)) $fatal(1, "TEST FAILED: trace %s not loaded", path);
     source = new(trace, env.fetch);
     source.follow_outcomes = follow_outcomes;
     env.fetch.source = source;
@@ -64,7 +64,8 @@ class pn_trace_test;
   endfunction
 
   function void print_run();
-    $display("%s: trace %s, %0d branches (%0d taken)", name, trace.path, trace.size(), trace.taken);
+    $display("%s: trace %s, %0d branches (%0d taken)%s", name, trace.path, trace.size(), trace.taken,
+             trace.complete ? "" : ", the first part of the trace only");
     foreach (trace.notes[k]) $display("%s: trace note:%s", name, trace.notes[k]);
     $display("%s: %0d blocks on the trace path (%0d with two slots), %0d wrong-path blocks, %0d blocks accepted",
              name, source.blocks, source.two_slot_blocks, source.wrong_blocks, source.accepted_blocks);
@@ -73,9 +74,11 @@ class pn_trace_test;
     $display("%s: %0d cycles from the end of the sweep to the last commit, %0d commits", name, cycles(),
              env.n_commits);
     if (source.stalled.size() > 0)
-      $display("%s: retire stall cycles after the sweep:%s", name, cycle_list(source.stalled));
+      $display("%s: %0d retire stall cycles after the sweep:%s", name, source.stalled.size(),
+               cycle_list(source.stalled));
     if (source.refused.size() > 0)
-      $display("%s: cycles after the sweep with a block refused:%s", name, cycle_list(source.refused));
+      $display("%s: %0d cycles after the sweep with a block refused:%s", name, source.refused.size(),
+               cycle_list(source.refused));
   endfunction
 
   // Every trace branch answered once, every answered branch committed once
