@@ -145,10 +145,12 @@ not killed, in acceptance order. In the response:
   undefined;
 * ``pn_rsp_hist_p2`` is SG before the block (before slot 0).
 
-Throughput. ``pn_req_ready_p0`` is high in every cycle unless the block is in
-reset or in the clear sweep, or the ring might not hold two more branches beyond
-the blocks already accepted. A back end that commits each branch within a mean
-of 45 cycles never sees ready low.
+Throughput. The registered part of ``pn_req_ready_p0`` is high in every cycle
+unless the block is in reset or in the clear sweep, or the live branches plus two
+for the block accepted in this cycle plus two more exceed RING. A block counts
+as two branches until it is allocated, whatever its valid slots. With two-branch
+blocks spread evenly over 30% of the blocks and every branch committed a mean of
+45 cycles after its block is accepted, ready stays high.
 
 Row hash. The row of a slot is the XOR of the 10-bit fields of its PC:
 
