@@ -146,8 +146,9 @@ not killed, in acceptance order. In the response:
 * ``pn_rsp_hist_p2`` is SG before the block (before slot 0).
 
 Throughput. The registered part of ``pn_req_ready_p0`` is high in every cycle
-unless the block is in reset or in the clear sweep, or the live branches plus two
-for the block accepted in this cycle plus two more exceed RING. A block counts
+unless the block is in reset or in the clear sweep, or, counted after the
+previous cycle, the live branches plus two for a block accepted in that cycle plus
+two more exceed RING. A block counts
 as two branches until it is allocated, whatever its valid slots. With two-branch
 blocks spread evenly over 30% of the blocks and every branch committed a mean of
 45 cycles after its block is accepted, ready stays high.
