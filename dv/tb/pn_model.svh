@@ -154,6 +154,8 @@ class pn_model;
     foreach (counter[k]) counter[k] = 0;
     foreach (counter_event[k]) counter_event[k] = -10;
     nmisp_carry = 0;
+    nmisp_pending_prev = 0;
+    foreach (counter_cleared[k]) counter_cleared[k] = 0;
     pend = null;
     exp_cur = '{default: 0};
     exp_next = '{default: 0};
