@@ -98,8 +98,9 @@ request ready                          low in reset and the sweep; high in the f
                                        two for a block in P1 leave room for two more;
                                        high in a redirect cycle whose
                                        winner's age is at most RING - 3
-commit ready                           low in reset and the sweep; high with the update
-                                       queue empty and no commit for three cycles
+commit ready                           low in reset and the sweep; high in the first cycle
+                                       after the sweep; high with the update queue empty
+                                       and no commit or report for three cycles
 reset                                  every output zero while in reset, including the two
                                        synchronizer cycles; PREADY high outside reset
 registers                              read data and PSLVERR of every access; counters and
@@ -152,9 +153,12 @@ statistics ``n_cycles``, ``n_offered_not_ready``, ``n_retire_stall``,
 Tests
 -----
 
-The tests are registered in ``dv/mk/tb.mk`` and run by ``make test``. Tests
-named ``*_small`` run at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, where the ring
-and the update queue fill easily. Each directed test also requires its cover
+The tests are registered in ``dv/mk/tb.mk`` and run by ``make test``. The
+tests ``random_mix``, ``random_recovery``, ``ring_full_redirect``, ``uq_full``
+and ``dual_misp`` also run as ``*_small`` at H = 3, LOG2N = 3, RING_W = 3,
+UQ_W = 2, where the ring and the update queue fill easily. Each test takes
+well under a minute. The same ``tb.f`` builds in Verilator 5 with
+``--binary --timing --assert`` and the test is then chosen with ``+TEST=``. Each directed test also requires its cover
 points, and fails if its case was never reached.
 
 ======================  ========================================================  =================================
@@ -199,7 +203,7 @@ ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic           
                                                                                   predict_disabled, commit_disabled
 reset_midtraffic        resets in traffic, after a redirect and in the sweep;     apb_first_cycle_after_reset,
                         APB access and request in the first cycles after reset    request_first_after_reset,
-                        and after the sweep; commit ready edge checked exactly    request_first_after_sweep,
+                        and after the sweep                                       request_first_after_sweep,
                                                                                   apb_first_cycle_after_sweep
 apb_regs                reset values in the sweep, read and write, reserved       apb_bad_write, apb_bad_read,
                         bits, RO writes, PSLVERR, counters against the model,     apb_read_only_write,
@@ -221,6 +225,4 @@ Limits
 * The first cycle of the power-up reset is not checked for zero outputs: with a
   random two-state start the synchronized reset can start low and give no
   falling edge before the first clock edge.
-* The commit-ready edge after the sweep is checked exactly only in
-  ``reset_midtraffic``.
 * Cover points are counters printed by each test, not covergroups.

@@ -121,7 +121,6 @@ class pn_model;
   int              obs_checks_r;
   bit              check_sr_obs = 1;
   bit              check_r_obs = 1;
-  bit              strict_sweep_edge;   // commit ready must rise with request ready after the sweep
 
   function new(pn_cfg cfg, pn_scoreboard sb);
     this.cfg = cfg;
@@ -270,8 +269,7 @@ class pn_model;
       if (need <= cfg.ring)
         sb.check(s.req_ready, "pn_req_ready_p0 low with room in the ring",
                  $sformatf("live=%0d p1=%0d", ring_q.size(), pend != null));
-      if (update_level() == 0 && c - last_commit_cycle > 3 && c - last_uq_change > 3 &&
-          (strict_sweep_edge || c > ready_from))
+      if (update_level() == 0 && c - last_commit_cycle > 3 && c - last_uq_change > 3)
         sb.check(s.cmt_ready, "pn_cmt_ready low with the update queue empty",
                  $sformatf("first cycle after the sweep %0d", ready_from));
       if (c == ready_from) begin

@@ -472,7 +472,6 @@ class pn_tests;
   endtask
 
   task reset_midtraffic();
-    env.model.strict_sweep_edge = 1;
     env.backend.p_misp = 25;
     env.backend.p_sqa_pm = 30;
     for (int k = 0; k < 7; k++) begin
