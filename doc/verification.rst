@@ -175,7 +175,8 @@ y_zero                  y = 0 after reset, then ENABLE = 0 and back             
 neg_min                 one branch alternating, THETA at its maximum, so odd      saturate_at_min,
                         banks reach -128 and d = 0 adds its complement +127       neg_of_min_weight
 theta_edge              THETA written to \|y\| or \|y\| - 1 of the next correct   train_y_equals_theta,
-                        commit                                                    no_train_y_theta_plus_one
+                        commit, also in the commit's own cycle                    no_train_y_theta_plus_one,
+                                                                                  commit_in_theta_write_cycle
 saturate                one branch taken, not taken, then mixed, every commit     saturate_at_max,
                         training, weights pushed past both limits                 saturate_at_min, max_weight_added
 same_weight             one branch retiring two a cycle with mixed outcomes       same_weight_back_to_back(_opposite),
@@ -200,7 +201,8 @@ squash_after            squash-afters alone, with a misprediction of the same,  
 uq_full                 every commit trains, two a cycle, fetch busy, flush       retire_stall, update_queue_full,
                         with the queue full                                       flush_update_queue_full
 ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic             enable_changed, theta_changed,
-                                                                                  predict_disabled, commit_disabled
+                                                                                  predict_disabled, commit_disabled,
+                                                                                  redirect_disabled
 reset_midtraffic        resets in traffic, after a redirect and in the sweep;     apb_first_cycle_after_reset,
                         APB access and request in the first cycles after reset    request_first_after_reset,
                         and after the sweep                                       request_first_after_sweep,

@@ -351,6 +351,7 @@ class pn_model;
       last_event_cycle = c;
       if (prev_redirect && !w_keep && age_of(prev_winner_tag) > w_idx) sb.hit("misp_older_after_younger");
       sb.hit(w_keep ? "redirect_squash_after" : "redirect_mispredict");
+      if (!enable) sb.hit("redirect_disabled");
       redirect_measure(s, w_idx, accepted);
       if (pend != null) sb.hit("redirect_kills_p1");
       if (!s.req_valid) sb.hit("redirect_no_request");
@@ -738,6 +739,7 @@ class pn_model;
       end
       REG_THETA: begin
         if (theta != int'(s.pwdata[12:0])) sb.hit("theta_changed");
+        if (s.cmt_valid[0] && s.cmt_ready) sb.hit("commit_in_theta_write_cycle");
         theta = int'(s.pwdata[12:0]);
       end
       REG_STATUS, REG_CONFIG: sb.hit("apb_read_only_write");

@@ -180,7 +180,7 @@ class pn_tests;
     env.backend.commit_on = 1;
     env.run(3000);
     env.backend.commit_on = 0;
-    for (int k = 0; k < 60; k++) begin
+    for (int k = 0; k < 80; k++) begin
       int v;
       int guard = 0;
       while (env.backend.live_q.size() == 0 || !env.backend.live_q[0].resolved) begin
@@ -188,7 +188,18 @@ class pn_tests;
         if (++guard > 500) $fatal(1, "TEST FAILED: no resolved branch at the head");
       end
       v = env.backend.live_q[0].y < 0 ? -env.backend.live_q[0].y : env.backend.live_q[0].y;
-      env.apb_write(REG_THETA, (k % 2 == 0 || v == 0) ? v : v - 1);
+      if (v == 0) v = 1;
+      if (k % 4 >= 2) begin
+        // The write lands in the access cycle of the commit and must govern it
+        env.apb_write(REG_THETA, k % 2 ? v : v - 1);
+        env.apb.add(1, REG_THETA, k % 2 ? v - 1 : v);
+        env.step();
+        env.backend.force_commit = 1;
+        env.step();
+        env.step();
+        env.step();
+        if (env.backend.last_commit_cycle == env.cycle - 1) continue;
+      end else env.apb_write(REG_THETA, k % 2 ? v - 1 : v);
       while (1) begin
         env.backend.force_commit = 1;
         env.step();
@@ -198,6 +209,7 @@ class pn_tests;
     end
     env.sb.require("train_y_equals_theta", 20);
     env.sb.require("no_train_y_theta_plus_one", 10);
+    env.sb.require("commit_in_theta_write_cycle", 10);
   endtask
 
   // Two mispredictions in one cycle, older on either port, with and without the live range wrapped
@@ -469,6 +481,7 @@ class pn_tests;
     env.sb.require("theta_changed", 50);
     env.sb.require("predict_disabled", 50);
     env.sb.require("commit_disabled", 20);
+    env.sb.require("redirect_disabled", 10);
   endtask
 
   task reset_midtraffic();
