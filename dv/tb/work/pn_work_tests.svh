@@ -55,7 +55,8 @@ class pn_work_tests;
              t.name, env.n_retire_stall, cycles, stall_pct);
     t.check_complete();
     t.target(stall_pct < RETIRE_STALL_LIMIT,
-             $sformatf("retire stalls %.3f%% < %.1f%% on %s", stall_pct, RETIRE_STALL_LIMIT, trace_path));
+             $sformatf("retire stalls %.3f%% < %.1f%% on %s%s", stall_pct, RETIRE_STALL_LIMIT, trace_path,
+                       t.trace.complete ? "" : $sformatf(" (first %0d branches)", t.trace.size())));
     env.finish();
   endtask
 
