@@ -203,7 +203,8 @@ uq_full                 every commit trains, two a cycle, fetch busy, flush     
 ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic             enable_changed, theta_changed,
                                                                                   predict_disabled, commit_disabled,
                                                                                   redirect_disabled
-reset_midtraffic        resets in traffic, after a redirect and in the sweep;     apb_first_cycle_after_reset,
+reset_midtraffic        resets in traffic (some with every commit training),      apb_first_cycle_after_reset,
+                        after a redirect and in the sweep;
                         APB access and request in the first cycles after reset    request_first_after_reset,
                         and after the sweep                                       request_first_after_sweep,
                                                                                   apb_first_cycle_after_sweep
@@ -213,8 +214,8 @@ apb_regs                reset values in the sweep, read and write, reserved     
                                                                                   counter_event_lost_to_write,
                                                                                   status_read_in_sweep
 one_block_loop          a one-block loop after other rows were trained            training progress per loop
-stale_events            resolutions and squash-afters of tags not live            resolution_not_live,
-                                                                                  squash_after_not_live
+stale_events            resolutions and squash-afters of tags not live, also      resolution_not_live,
+                        in the sweep; the checker must flag exactly those         squash_after_not_live
 model_selftest          hand-worked cases of the model at H = 3                   none (exact values)
 ======================  ========================================================  =================================
 

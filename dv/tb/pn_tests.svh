@@ -509,6 +509,7 @@ class pn_tests;
       env.wait_ready();
       env.fetch.p_valid = 85;
       env.apb_read(REG_CTRL, v);
+      if (k % 2 == 0) env.apb_write(REG_THETA, 32'h1fff);
     end
     env.sb.require("apb_first_cycle_after_reset", 5);
     env.sb.require("request_first_after_sweep", 5);
@@ -609,6 +610,18 @@ class pn_tests;
       env.backend.stale_sqa = k % 3 == 0;
       env.step();
     end
+    // Stale events in the sweep are ignored as well
+    env.run(5);
+    env.reset_pulse(2);
+    while (env.cycle < env.model.ready_from - 4 || env.model.in_reset_prev) begin
+      if (env.cycle % 3 == 0) begin
+        env.backend.stale_tag = $urandom_range(0, cfg.ring - 1);
+        env.backend.stale_sqa = $urandom_range(0, 1);
+      end
+      env.step();
+    end
+    env.wait_ready();
+    env.run(500);
     env.proto_expected = env.backend.n_stale;
     env.sb.require("resolution_not_live", 50);
     env.sb.require("squash_after_not_live", 20);
