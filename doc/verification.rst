@@ -190,7 +190,8 @@ redirect_noreq          redirect with no request, then a zero-slot block        
                                                                                   zero_slot_after_redirect_no_request,
                                                                                   sr_checked_after_recovery
 ring_full_redirect      ring filled, misprediction at age <= RING - 3 (ready      redirect_ring_full,
-                        high, corrected block accepted) and above                 redirect_ring_full_accepted
+                        high, corrected block accepted), at RING - 3 exactly,     redirect_ring_full_accepted,
+                        and above                                                 redirect_ring_full_age_limit/over
 ring_full_flush         ring full stalling fetch when a flush arrives             flush_ring_full
 flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits,
                                                                                   request_after_flush

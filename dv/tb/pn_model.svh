@@ -357,6 +357,8 @@ class pn_model;
       if (!s.req_valid) sb.hit("redirect_no_request");
       if (ring_q.size() >= cfg.ring - 1) sb.hit("redirect_ring_full");
       if (ring_q.size() >= cfg.ring - 1 && w_idx <= cfg.ring - 3 && accepted) sb.hit("redirect_ring_full_accepted");
+      if (ring_q.size() >= cfg.ring - 1 && w_idx == cfg.ring - 3 && accepted) sb.hit("redirect_ring_full_age_limit");
+      if (ring_q.size() >= cfg.ring - 1 && w_idx > cfg.ring - 3 && s.req_valid) sb.hit("redirect_ring_full_age_over");
       pend = null;
       ring_q = ring_q[0:w_idx];
       next_tag = cfg.tag_add(head_tag, w_idx + 1);

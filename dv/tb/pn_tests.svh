@@ -335,15 +335,18 @@ class pn_tests;
 
   task ring_full_redirect();
     env.fetch.p_corrected = 100;
-    for (int k = 0; k < 12; k++) begin
+    for (int k = 0; k < 16; k++) begin
       int a;
       freeze();
       env.backend.resolve_on = 1;
       env.backend.delay_min = 200;
       env.backend.delay_max = 400;
       until_ring_full();
-      if (k % 4 == 3) a = env.backend.pick_unresolved(env.cycle + 1, cfg.ring - 2, cfg.ring - 1);
-      else a = env.backend.pick_unresolved(env.cycle + 1, 0, cfg.ring - 3);
+      case (k % 4)
+        0: a = env.backend.pick_unresolved(env.cycle + 1, cfg.ring - 3, cfg.ring - 3);
+        1: a = env.backend.pick_unresolved(env.cycle + 1, cfg.ring - 2, cfg.ring - 1);
+        default: a = env.backend.pick_unresolved(env.cycle + 1, 0, cfg.ring - 3);
+      endcase
       if (a >= 0) begin
         env.backend.force_res.push_back('{env.backend.live_q[a].tag, !env.backend.live_q[a].d});
         env.step();
@@ -356,6 +359,8 @@ class pn_tests;
     end
     env.sb.require("redirect_ring_full", 8);
     env.sb.require("redirect_ring_full_accepted", 5);
+    env.sb.require("redirect_ring_full_age_limit", 2);
+    env.sb.require("redirect_ring_full_age_over", 2);
   endtask
 
   task ring_full_flush();
