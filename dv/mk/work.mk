@@ -1,6 +1,5 @@
 # WORKLOAD TRACES
 TRACE_DIR := build/traces
-WORK_DIR := build/work
 CASES := dv/tests/cases
 PROGRAMS := sort hash interp matrix lz
 THRESHOLD_SEEDS := 1 2 3
@@ -32,7 +31,7 @@ $(THROUGHPUT_TRACE): dv/scripts/gen.py | $(TRACE_DIR)
 .PHONY: traces
 traces: $(PROGRAM_TRACES) $(THRESHOLD_TRACES) $(THROUGHPUT_TRACE)
 
-$(TRACE_DIR) $(WORK_DIR):
+$(TRACE_DIR):
 	@mkdir -p $@
 
 # TRACE-DRIVEN TESTS
