@@ -107,8 +107,8 @@ class pn_backend;
     end
   endfunction
 
-  // Spec order: responses of the cycle join, then the winner squashes younger
-  // branches (flush squashes all), then the accepted commits retire.
+  // Responses of the cycle join first, then the winner squashes the younger
+  // branches (a flush squashes all), then the accepted commits retire
   function void observe(pn_sample_t s);
     int w = -1;
     int ncmt = 0;

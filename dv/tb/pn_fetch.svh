@@ -1,5 +1,3 @@
-// Blocks come from, in order of precedence: force_q (one a cycle), source when
-// set, block_q when use_queue is set, else the random generator below.
 class pn_block_source;
   // corrected is set for the block offered in a redirect cycle or after a flush
   virtual function pn_block next(longint cycle, bit corrected);
@@ -18,6 +16,8 @@ class pn_block_source;
   endfunction
 endclass
 
+// Blocks come from, in order of precedence: force_q (one a cycle), source when
+// set, block_q when use_queue is set, else the random generator below
 class pn_fetch;
   pn_cfg          cfg;
   pn_block_source source;
