@@ -11,8 +11,9 @@ take-effect report and the observed registers listed below.
 The testbench is plain SystemVerilog classes in ``pn_tb_pkg`` with a virtual
 interface (``pn_bpu_if``) and one clocking block. It runs in the simulator
 named in ``tools/`` and also builds in Verilator 5 with ``--timing`` (for line
-coverage). Per-cycle payloads are drawn with ``$urandom`` because
-``randomize()`` is slow in Verilator.
+coverage). Per-cycle payloads are drawn with ``$urandom`` within the legal
+ranges, because ``randomize()`` is slow in Verilator; the solver draws only
+the traffic knobs of the random tests.
 
 Structure
 ---------
@@ -165,7 +166,8 @@ points, and fails if its case was never reached.
 test                    stimulus                                                  required cover points
 ======================  ========================================================  =================================
 smoke                   short random traffic                                      none
-random_mix              20,000 cycles of random blocks, training and recovery     none
+random_mix              20,000 cycles in four phases, each with traffic knobs     none
+                        drawn by ``randomize()`` (``pn_traffic_knobs``)
 random_recovery         heavy mispredictions, squash-afters, flushes, long        redirect_mispredict,
                         resolve delays                                            redirect_squash_after
 random_start            random traffic from a random two-state start              none

@@ -1,3 +1,41 @@
+// One draw per run of the random tests
+class pn_traffic_knobs;
+  rand int p_valid;
+  rand int p_misp;
+  rand int delay_max;
+  rand int p_sqa_pm;
+  rand int p_flush_pm;
+  rand int p_commit;
+  rand int hot_size;
+  rand int two_slot_weight;
+
+  constraint ranges_c {
+    p_valid inside {[50 : 100]};
+    p_misp inside {[0 : 30]};
+    delay_max inside {[2 : 60]};
+    p_sqa_pm inside {[0 : 40]};
+    p_flush_pm inside {[0 : 8]};
+    p_commit inside {[40 : 100]};
+    hot_size inside {[1 : 64]};
+    two_slot_weight inside {[0 : 80]};
+  }
+
+  constraint recovery_budget_c {p_misp + p_sqa_pm / 10 <= 32;}
+
+  function void apply(pn_env env);
+    env.fetch.p_valid = p_valid;
+    env.fetch.new_hot_pool(hot_size);
+    env.fetch.slot_weight = '{15, 85 - two_slot_weight, two_slot_weight};
+    env.backend.p_misp = p_misp;
+    env.backend.delay_max = delay_max;
+    env.backend.p_sqa_pm = p_sqa_pm;
+    env.backend.p_flush_pm = p_flush_pm;
+    env.backend.p_commit = p_commit;
+    $display("traffic: valid %0d%% misp %0d%% delay 1..%0d sqa %0d/1000 flush %0d/1000 commit %0d%% hot %0d two-slot %0d",
+             p_valid, p_misp, delay_max, p_sqa_pm, p_flush_pm, p_commit, hot_size, two_slot_weight);
+  endfunction
+endclass
+
 class pn_tests;
   pn_env   env;
   pn_cfg   cfg;
@@ -102,7 +140,12 @@ class pn_tests;
   endtask
 
   task random_mix(int n);
-    env.run(n);
+    pn_traffic_knobs knobs = new();
+    for (int k = 0; k < 4; k++) begin
+      if (!knobs.randomize()) $fatal(1, "TEST FAILED: traffic knobs do not solve");
+      knobs.apply(env);
+      env.run(n / 4);
+    end
   endtask
 
   task random_recovery();
