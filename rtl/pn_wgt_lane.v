@@ -5,7 +5,7 @@ module pn_wgt_lane #(
     parameter integer LOG2N        = 10,
     parameter integer RING_W       = 6,
     parameter integer UQ_W         = 4,
-    parameter integer LANE_ENTRIES = 8
+    parameter integer LANE_ENTRIES = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -43,7 +43,7 @@ module pn_wgt_lane #(
   localparam integer COUNT_W = UQ_W + 1;
   localparam [WGT_W-1:0] WGT_MAX = {1'b0, {(WGT_W - 1) {1'b1}}};
   localparam [WGT_W-1:0] WGT_MIN = {1'b1, {(WGT_W - 1) {1'b0}}};
-  localparam integer WIDE_W = WGT_W + 2;
+  localparam integer WIDE_W = ((COUNT_W > WGT_W) ? COUNT_W : WGT_W) + 2;
 
   function [WGT_W-1:0] step;
     input [WGT_W-1:0] value;
@@ -149,7 +149,7 @@ module pn_wgt_lane #(
   reg [SUBBANKS-1:0] lane_go_p0;
   reg [SUBBANKS-1:0] in_place_p0;
   reg [SUBBANKS-1:0] served_p0;
-  reg [SUBROW_W-1:0] pred_row_p0[0:SUBBANKS-1];
+  reg [SUBROW_W-1:0] predict_row_p0[0:SUBBANKS-1];
   reg [LANE_ENTRIES-1:0] write_done_p0;
   reg [LANE_ENTRIES-1:0] read_issue_p0;
   reg [SUBBANKS-1:0] use0_p0;
@@ -164,12 +164,12 @@ module pn_wgt_lane #(
       use0_p0[b] = rvalid_p0[0] & (row0_p0[SUB_W-1:0] == b[SUB_W-1:0]);
       use1_p0[b] = rvalid_p0[1] & (row1_p0[SUB_W-1:0] == b[SUB_W-1:0]);
       busy_p0[b] = use0_p0[b] | use1_p0[b];
-      pred_row_p0[b] = use0_p0[b] ? row0_p0[LOG2N-1:SUB_W] : row1_p0[LOG2N-1:SUB_W];
-      same_row = (pred_row_p0[b] == want_row_q[b]);
+      predict_row_p0[b] = use0_p0[b] ? row0_p0[LOG2N-1:SUB_W] : row1_p0[LOG2N-1:SUB_W];
+      same_row = (predict_row_p0[b] == want_row_q[b]);
 
       // A prediction read of the cover row is served from the lane, so the
       // sub-bank is free for the lane's own access.
-      covered_p0[b] = busy_p0[b] & cover_valid_q[b] & (pred_row_p0[b] == cover_row_q[b]);
+      covered_p0[b] = busy_p0[b] & cover_valid_q[b] & (predict_row_p0[b] == cover_row_q[b]);
       want_live_p0[b] = want_valid_q[b] & (want_write_q[b] ? dirty_q[want_entry_q[b]] :
                                            waiting_q[want_entry_q[b]] & ~arrive_q[want_entry_q[b]]);
       lane_go_p0[b] = want_live_p0[b] & (~busy_p0[b] | covered_p0[b]) & ~sweep_q;
@@ -179,7 +179,7 @@ module pn_wgt_lane #(
       ram_ce_p0[b] = sweep_q | busy_p0[b] | lane_go_p0[b];
       ram_we_p0[b] = sweep_q | (lane_go_p0[b] & want_write_q[b]) | in_place_p0[b];
       ram_addr_p0[b*SUBROW_W+:SUBROW_W] = sweep_q ? sweep_row_q :
-                                          lane_go_p0[b] ? want_row_q[b] : pred_row_p0[b];
+                                          lane_go_p0[b] ? want_row_q[b] : predict_row_p0[b];
       ram_wdata_p0[b*WGT_W+:WGT_W] = sweep_q ? {WGT_W{1'b0}} : value_q[want_entry_q[b]];
 
       if ((lane_go_p0[b] & want_write_q[b]) | in_place_p0[b]) write_done_p0[want_entry_q[b]] = 1'b1;
@@ -190,8 +190,9 @@ module pn_wgt_lane #(
   // OP MATCH
   reg [LANE_ENTRIES-1:0] op_match0;
   reg [LANE_ENTRIES-1:0] op_match1;
-  reg [LANE_ENTRIES-1:0] free_cand;
-  reg [LANE_ENTRIES-1:0] free_cand1;
+  reg [LANE_ENTRIES-1:0] free_base;
+  reg [LANE_ENTRIES-1:0] free_entries;
+  reg [LANE_ENTRIES-1:0] free_entries1;
   reg [LANE_ENTRIES-1:0] stale0;
   reg [LANE_ENTRIES-1:0] stale1;
   reg [LANE_ENTRIES-1:0] pool0;
@@ -206,9 +207,11 @@ module pn_wgt_lane #(
       op_match0[e] = valid_q[e] & (row_q[e] == op_row0);
       op_match1[e] = valid_q[e] & (row_q[e] == op_row1);
     end
-    free_cand = (~valid_q | (known_q & ~dirty_q)) & ~op_match0 & ~op_match1;
-    stale0 = free_cand & ~recent_q;
-    pool0 = (|stale0) ? stale0 : free_cand;
+    // The entry of op 1 is replaced only when no other is free, and op 1 then waits.
+    free_base = (~valid_q | (known_q & ~dirty_q)) & ~op_match0;
+    free_entries = free_base & ~op_match1;
+    stale0 = free_entries & ~recent_q;
+    pool0 = (|stale0) ? stale0 : (|free_entries) ? free_entries : free_base;
 
     found0 = 1'b0;
     victim0 = {ENTRY_W{1'b0}};
@@ -225,10 +228,10 @@ module pn_wgt_lane #(
       end
     end
 
-    free_cand1 = free_cand;
-    free_cand1[victim0] = 1'b0;
-    stale1 = free_cand1 & ~recent_q;
-    pool1 = (|stale1) ? stale1 : free_cand1;
+    free_entries1 = free_entries;
+    free_entries1[victim0] = 1'b0;
+    stale1 = free_entries1 & ~recent_q;
+    pool1 = (|stale1) ? stale1 : free_entries1;
     found1 = 1'b0;
     victim1 = {ENTRY_W{1'b0}};
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
@@ -256,7 +259,7 @@ module pn_wgt_lane #(
 
   wire take0 = op_valid[0] & ~sweep_q & (held0 | wait_ok0 | (~hit0 & found0));
   wire alloc0 = take0 & ~hit0;
-  wire take1 = op_valid[1] & take0 &
+  wire take1 = op_valid[1] & take0 & ~(alloc0 & op_match1[victim0]) &
       (same_row01 ? (held0 | (op_inc[1] == op_inc[0])) :
                     (held1 | wait_ok1 | (~hit1 & (alloc0 ? found1 : found0))));
   wire alloc1 = take1 & ~same_row01 & ~hit1;
@@ -272,10 +275,10 @@ module pn_wgt_lane #(
   // A lane access blocked by prediction reads of a row the lane does not hold
   // loads that row into a free entry from the read itself. The row then becomes
   // the sub-bank's cover, and its next prediction read frees the sub-bank.
-  wire [SUBBANKS-1:0] blocked_p0 = want_live_p0 & busy_p0 & ~covered_p0 & ~in_place_p0 & ~served_p0;
+  wire [SUBBANKS-1:0] blocked_p0 = want_live_p0 & busy_p0 & ~served_p0;
   wire fill0_p0 = |(blocked_p0 & use0_p0) & ~|match0_p0;
   wire fill1_p0 = |(blocked_p0 & use1_p0) & ~|match1_p0;
-  wire fill_p0 = (fill0_p0 | fill1_p0) & ~alloc0 & ~alloc1 & found0 & ~sweep_q;
+  wire fill_p0 = (fill0_p0 | fill1_p0) & ~alloc0 & ~alloc1 & (|free_entries) & ~sweep_q;
   wire [LOG2N-1:0] fill_row_p0 = fill0_p0 ? row0_p0 : row1_p0;
   wire [LANE_ENTRIES-1:0] fill_sel = {{(LANE_ENTRIES - 1) {1'b0}}, fill_p0} << victim0;
   wire [LANE_ENTRIES-1:0] apply0 = {LANE_ENTRIES{take0}} & op_match0;
@@ -314,8 +317,8 @@ module pn_wgt_lane #(
   assign op_done = done;
 
   // NEXT WANTS
-  reg [LANE_ENTRIES-1:0] read_cand;
-  reg [LANE_ENTRIES-1:0] write_cand;
+  reg [LANE_ENTRIES-1:0] read_wanted;
+  reg [LANE_ENTRIES-1:0] write_wanted;
   reg [SUBBANKS-1:0] want_valid_d;
   reg [SUBBANKS-1:0] want_write_d;
   reg [ENTRY_W-1:0] want_entry_d[0:SUBBANKS-1];
@@ -330,8 +333,8 @@ module pn_wgt_lane #(
   always @* begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-        read_cand[e]  = waiting_q[e] & ~arrive_q[e] & (row_q[e][SUB_W-1:0] == b[SUB_W-1:0]);
-        write_cand[e] = dirty_q[e] & (row_q[e][SUB_W-1:0] == b[SUB_W-1:0]);
+        read_wanted[e]  = waiting_q[e] & ~arrive_q[e] & (row_q[e][SUB_W-1:0] == b[SUB_W-1:0]);
+        write_wanted[e] = dirty_q[e] & (row_q[e][SUB_W-1:0] == b[SUB_W-1:0]);
       end
 
       // reads ahead of write-backs
@@ -342,22 +345,22 @@ module pn_wgt_lane #(
       first_write  = 1'b0;
       second_write = 1'b0;
       for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-        if (read_cand[e] && found_first && !found_second) begin
+        if (read_wanted[e] && found_first && !found_second) begin
           found_second = 1'b1;
           second_entry = e[ENTRY_W-1:0];
         end
-        if (read_cand[e] && !found_first) begin
+        if (read_wanted[e] && !found_first) begin
           found_first = 1'b1;
           first_entry = e[ENTRY_W-1:0];
         end
       end
       for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-        if (write_cand[e] && found_first && !found_second) begin
+        if (write_wanted[e] && found_first && !found_second) begin
           found_second = 1'b1;
           second_entry = e[ENTRY_W-1:0];
           second_write = 1'b1;
         end
-        if (write_cand[e] && !found_first) begin
+        if (write_wanted[e] && !found_first) begin
           found_first = 1'b1;
           first_entry = e[ENTRY_W-1:0];
           first_write = 1'b1;
@@ -488,7 +491,7 @@ module pn_wgt_lane #(
   end
 
   // COVER REGISTERS
-  wire [LANE_ENTRIES-1:0] realloc = alloc0_sel | alloc1_sel | fill_sel;
+  wire [LANE_ENTRIES-1:0] reused = alloc0_sel | alloc1_sel | fill_sel;
   reg [SUBBANKS-1:0] cover_valid_d;
   reg [ENTRY_W-1:0] cover_entry_d[0:SUBBANKS-1];
 
@@ -496,13 +499,13 @@ module pn_wgt_lane #(
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       if (use0_p0[b] & forward_hit_p0[0]) begin
         cover_entry_d[b] = hit_entry0_p0;
-        cover_valid_d[b] = ~realloc[hit_entry0_p0];
+        cover_valid_d[b] = ~reused[hit_entry0_p0];
       end else if (use1_p0[b] & forward_hit_p0[1]) begin
         cover_entry_d[b] = hit_entry1_p0;
-        cover_valid_d[b] = ~realloc[hit_entry1_p0];
+        cover_valid_d[b] = ~reused[hit_entry1_p0];
       end else begin
         cover_entry_d[b] = cover_entry_q[b];
-        cover_valid_d[b] = cover_valid_q[b] & ~realloc[cover_entry_q[b]];
+        cover_valid_d[b] = cover_valid_q[b] & ~reused[cover_entry_q[b]];
       end
     end
   end

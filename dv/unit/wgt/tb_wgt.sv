@@ -6,7 +6,7 @@ module tb_wgt;
   parameter integer LOG2N = 10;
   parameter integer RING_W = 6;
   parameter integer UQ_W = 4;
-  parameter integer LANE_ENTRIES = 8;
+  parameter integer LANE_ENTRIES = 16;
 
   localparam integer WGT_W = 8;
   localparam integer BANKS = H + 1;
@@ -498,11 +498,44 @@ module tb_wgt;
     if (sweep_cycles != SUBROWS) fail($sformatf("sweep took %0d cycles", sweep_cycles));
   endtask
 
+  // Loop nest traffic for the retire stall figure.
+  task automatic measure_program();
+    int cycles;
+    int body_max;
+    int program_cycles;
+    if (!$value$plusargs("rate=%d", program_rate)) program_rate = 13;
+    if (!$value$plusargs("train=%d", program_train)) program_train = 100;
+    if (!$value$plusargs("body=%d", body_max)) body_max = 8;
+    if (!$value$plusargs("program=%d", program_cycles)) program_cycles = 20000;
+    stim.mode = MODE_PROGRAM;
+    commit_stream = new();
+    fetch_stream = new();
+    commit_stream.build(24, body_max, 48);
+    fetch_stream.copy_from(commit_stream);
+    repeat (40) void'(fetch_stream.next());
+    foreach (path[j]) path[j] = 0;
+    stall_cycles = 0;
+    commit_cycles = 0;
+    requests_on = 1'b1;
+    pushes_on = 1'b1;
+    run_cycles(program_cycles);
+    $display(
+        "program: %0d stall cycles in %0d, %0d lane entries, %0d.%0d branches a cycle, %0d%% train, bodies up to %0d",
+        stall_cycles, program_cycles, LANE_ENTRIES, program_rate / 10, program_rate % 10,
+        program_train, body_max);
+    drain("program", cycles);
+
+  endtask
+
+  task automatic finish_test();
+    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
+    else $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);
+    $finish;
+  endtask
+
   initial begin
     int cycles;
     int loop_wait;
-    int body_max;
-    int program_cycles;
     model = new();
     queue = new();
     stim  = new();
@@ -511,6 +544,10 @@ module tb_wgt;
     stim.pick_hot();
 
     reset_and_sweep();
+    if ($test$plusargs("program_only")) begin
+      measure_program();
+      finish_test();
+    end
 
     // random ops on hot rows with random requests
     stim.mode   = MODE_RANDOM;
@@ -570,33 +607,10 @@ module tb_wgt;
     run_cycles(1500);
     drain("after reset", cycles);
 
-    // loop nest traffic for the retire stall figure
-    if (!$value$plusargs("rate=%d", program_rate)) program_rate = 13;
-    if (!$value$plusargs("train=%d", program_train)) program_train = 100;
-    if (!$value$plusargs("body=%d", body_max)) body_max = 8;
-    if (!$value$plusargs("program=%d", program_cycles)) program_cycles = 20000;
-    stim.mode = MODE_PROGRAM;
-    commit_stream = new();
-    fetch_stream = new();
-    commit_stream.build(24, body_max, 48);
-    fetch_stream.copy_from(commit_stream);
-    repeat (40) void'(fetch_stream.next());
-    foreach (path[j]) path[j] = 0;
-    stall_cycles = 0;
-    commit_cycles = 0;
-    requests_on = 1'b1;
-    pushes_on = 1'b1;
-    run_cycles(program_cycles);
-    $display(
-        "program: %0d stall cycles in %0d, %0d lane entries, %0d.%0d branches a cycle, %0d%% train, bodies up to %0d",
-        stall_cycles, program_cycles, LANE_ENTRIES, program_rate / 10, program_rate % 10,
-        program_train, body_max);
-    drain("program", cycles);
-
-    if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
-    else $fatal(1, "TEST FAILED: %0d errors, %0d checks", errors, checks);
-    $finish;
+    measure_program();
+    finish_test();
   end
+
 
   initial begin
     #4000000;
