@@ -17,7 +17,8 @@ module tb_wgt;
   localparam integer WGT_MAX = 127;
   localparam integer WGT_MIN = -128;
   localparam integer DRAIN_LIMIT = 4000;
-  localparam integer SATURATE_UP = 1600;  // updates of +1, then twice as many of -1
+  localparam integer SATURATE_SPREAD = 3;  // hot row sets a lane saturates
+  localparam integer SATURATE_UP = 4000;  // updates of +1, then twice as many of -1
 
   typedef enum int {
     MODE_RANDOM,
@@ -91,8 +92,6 @@ module tb_wgt;
     int head;
     int count;
     int column[BANKS];  // age of the lane's oldest op not taken
-    longint pushed;
-    longint freed;
 
     function void clear();
       head  = 0;
@@ -117,7 +116,6 @@ module tb_wgt;
         done[q][j]  = 1'b0;
       end
       count++;
-      pushed++;
     endfunction
 
     function void free_done();
@@ -128,7 +126,6 @@ module tb_wgt;
         if (!all_done) break;
         head = (head + 1) % UQ;
         count--;
-        freed++;
         for (int j = 0; j < BANKS; j++) column[j]--;
       end
     endfunction
@@ -208,8 +205,7 @@ module tb_wgt;
         MODE_OPPOSITE: return hot[bank][0];
         MODE_SATURATE: begin
           // more rows than lane entries, so merged counts meet the limits too
-          if ($urandom_range(9) == 0) return $urandom_range(NROWS - 1);
-          return hot[bank][$urandom_range(7)];
+          return hot[(bank+$urandom_range(SATURATE_SPREAD-1))%BANKS][$urandom_range(7)];
         end
         MODE_LOOP: begin
           // rows of the loop's sub-banks other than the loop rows, plus the loop rows
