@@ -71,6 +71,36 @@ module pn_wgt_lane #(
     end
   endfunction
 
+  // lowest set bit
+  function [LANE_ENTRIES-1:0] lowest;
+    input [LANE_ENTRIES-1:0] bits;
+    begin
+      lowest = bits & (~bits + 1'b1);
+    end
+  endfunction
+
+  function [LANE_ENTRIES-1:0] highest;
+    input [LANE_ENTRIES-1:0] bits;
+    integer k;
+    reg [LANE_ENTRIES-1:0] reversed;
+    begin
+      for (k = 0; k < LANE_ENTRIES; k = k + 1) reversed[k] = bits[LANE_ENTRIES-1-k];
+      reversed = reversed & (~reversed + 1'b1);
+      for (k = 0; k < LANE_ENTRIES; k = k + 1) highest[k] = reversed[LANE_ENTRIES-1-k];
+    end
+  endfunction
+
+  function [ENTRY_W-1:0] encode;
+    input [LANE_ENTRIES-1:0] onehot;
+    integer k;
+    begin
+      encode = {ENTRY_W{1'b0}};
+      for (k = 0; k < LANE_ENTRIES; k = k + 1) begin
+        if (onehot[k]) encode = encode | k[ENTRY_W-1:0];
+      end
+    end
+  endfunction
+
   // ENTRY STATE
   reg [LANE_ENTRIES-1:0] valid_q;
   reg [LANE_ENTRIES-1:0] known_q;  // value held
@@ -94,9 +124,8 @@ module pn_wgt_lane #(
   reg [SUBROW_W-1:0] cover_row_q[0:SUBBANKS-1];
 
   // FORWARDING
-  reg [1:0] forward_hit_q;
   reg [WGT_W-1:0] forward_value_q[0:1];
-  reg [SUB_W-1:0] read_sub_q[0:1];
+  reg [SUBBANKS:0] read_select_q[0:1];  // sub-banks, then the lane
 
   wire [LOG2N-1:0] row0_p0 = row_p0[0+:LOG2N];
   wire [LOG2N-1:0] row1_p0 = row_p0[LOG2N+:LOG2N];
@@ -144,6 +173,16 @@ module pn_wgt_lane #(
   end
 
   // SUB-BANK ACCESS
+  // The cover entry must still hold its row; the check uses registers only.
+  reg [SUBBANKS-1:0] cover_live;
+
+  always @* begin
+    for (b = 0; b < SUBBANKS; b = b + 1) begin
+      cover_live[b] = cover_valid_q[b] & known_q[cover_entry_q[b]] &
+          (row_q[cover_entry_q[b]] == {cover_row_q[b], b[SUB_W-1:0]});
+    end
+  end
+
   reg [SUBBANKS-1:0] busy_p0;
   reg [SUBBANKS-1:0] want_live_p0;
   reg [SUBBANKS-1:0] lane_go_p0;
@@ -169,7 +208,7 @@ module pn_wgt_lane #(
 
       // A prediction read of the cover row is served from the lane, so the
       // sub-bank is free for the lane's own access.
-      covered_p0[b] = busy_p0[b] & cover_valid_q[b] & (predict_row_p0[b] == cover_row_q[b]);
+      covered_p0[b] = busy_p0[b] & cover_live[b] & (predict_row_p0[b] == cover_row_q[b]);
       want_live_p0[b] = want_valid_q[b] & (want_write_q[b] ? dirty_q[want_entry_q[b]] :
                                            waiting_q[want_entry_q[b]] & ~arrive_q[want_entry_q[b]]);
       lane_go_p0[b] = want_live_p0[b] & (~busy_p0[b] | covered_p0[b]) & ~sweep_q;
@@ -192,60 +231,39 @@ module pn_wgt_lane #(
   reg [LANE_ENTRIES-1:0] op_match1;
   reg [LANE_ENTRIES-1:0] free_base;
   reg [LANE_ENTRIES-1:0] free_entries;
-  reg [LANE_ENTRIES-1:0] free_entries1;
   reg [LANE_ENTRIES-1:0] stale0;
-  reg [LANE_ENTRIES-1:0] stale1;
   reg [LANE_ENTRIES-1:0] pool0;
-  reg [LANE_ENTRIES-1:0] pool1;
+  reg [LANE_ENTRIES-1:0] upper;  // entries at or above the replacement pointer
+  reg [LANE_ENTRIES-1:0] victim0_onehot;
+  reg [LANE_ENTRIES-1:0] victim1_onehot;
   reg found0;
   reg found1;
   reg [ENTRY_W-1:0] victim0;
   reg [ENTRY_W-1:0] victim1;
 
+  // Op 0 takes the first free entry from the pointer up and op 1 the last one
+  // below it, so the two searches run side by side and differ whenever two
+  // entries are free.
   always @* begin
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
       op_match0[e] = valid_q[e] & (row_q[e] == op_row0);
       op_match1[e] = valid_q[e] & (row_q[e] == op_row1);
+      upper[e] = (e >= victim_ptr_q);
     end
+
     // The entry of op 1 is replaced only when no other is free, and op 1 then waits.
     free_base = (~valid_q | (known_q & ~dirty_q)) & ~op_match0;
     free_entries = free_base & ~op_match1;
     stale0 = free_entries & ~recent_q;
     pool0 = (|stale0) ? stale0 : (|free_entries) ? free_entries : free_base;
 
-    found0 = 1'b0;
-    victim0 = {ENTRY_W{1'b0}};
-    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found0 && pool0[e] && e >= victim_ptr_q) begin
-        found0  = 1'b1;
-        victim0 = e[ENTRY_W-1:0];
-      end
-    end
-    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found0 && pool0[e]) begin
-        found0  = 1'b1;
-        victim0 = e[ENTRY_W-1:0];
-      end
-    end
-
-    free_entries1 = free_entries;
-    free_entries1[victim0] = 1'b0;
-    stale1 = free_entries1 & ~recent_q;
-    pool1 = (|stale1) ? stale1 : free_entries1;
-    found1 = 1'b0;
-    victim1 = {ENTRY_W{1'b0}};
-    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found1 && pool1[e] && e >= victim_ptr_q) begin
-        found1  = 1'b1;
-        victim1 = e[ENTRY_W-1:0];
-      end
-    end
-    for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      if (!found1 && pool1[e]) begin
-        found1  = 1'b1;
-        victim1 = e[ENTRY_W-1:0];
-      end
-    end
+    victim0_onehot = (|(pool0 & upper)) ? lowest(pool0 & upper) : lowest(pool0);
+    victim1_onehot = (|(free_entries & ~upper)) ? highest(free_entries & ~upper) :
+        highest(free_entries);
+    found0 = |pool0;
+    found1 = |free_entries & (victim1_onehot != victim0_onehot);
+    victim0 = encode(victim0_onehot);
+    victim1 = encode(victim1_onehot);
   end
 
   // OP TAKE
@@ -319,13 +337,18 @@ module pn_wgt_lane #(
   // NEXT WANTS
   reg [LANE_ENTRIES-1:0] read_wanted;
   reg [LANE_ENTRIES-1:0] write_wanted;
+  reg [LANE_ENTRIES-1:0] first_onehot;
+  reg [LANE_ENTRIES-1:0] second_onehot;
   reg [SUBBANKS-1:0] want_valid_d;
   reg [SUBBANKS-1:0] want_write_d;
   reg [ENTRY_W-1:0] want_entry_d[0:SUBBANKS-1];
-  reg found_first;
-  reg found_second;
+  reg [SUBROW_W-1:0] want_row_d[0:SUBBANKS-1];
   reg [ENTRY_W-1:0] first_entry;
   reg [ENTRY_W-1:0] second_entry;
+  reg [SUBROW_W-1:0] first_row;
+  reg [SUBROW_W-1:0] second_row;
+  reg found_first;
+  reg found_second;
   reg first_write;
   reg second_write;
   reg skip_first;
@@ -338,42 +361,30 @@ module pn_wgt_lane #(
       end
 
       // reads ahead of write-backs
-      found_first  = 1'b0;
-      found_second = 1'b0;
-      first_entry  = {ENTRY_W{1'b0}};
-      second_entry = {ENTRY_W{1'b0}};
-      first_write  = 1'b0;
-      second_write = 1'b0;
+      first_write = ~|read_wanted;
+      first_onehot = lowest(first_write ? write_wanted : read_wanted);
+      second_write = ~|(read_wanted & ~first_onehot);
+      second_onehot =
+          lowest(second_write ? write_wanted & ~first_onehot : read_wanted & ~first_onehot);
+      found_first = |first_onehot;
+      found_second = |second_onehot;
+      first_entry = encode(first_onehot);
+      second_entry = encode(second_onehot);
+      first_row = {SUBROW_W{1'b0}};
+      second_row = {SUBROW_W{1'b0}};
       for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-        if (read_wanted[e] && found_first && !found_second) begin
-          found_second = 1'b1;
-          second_entry = e[ENTRY_W-1:0];
-        end
-        if (read_wanted[e] && !found_first) begin
-          found_first = 1'b1;
-          first_entry = e[ENTRY_W-1:0];
-        end
-      end
-      for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-        if (write_wanted[e] && found_first && !found_second) begin
-          found_second = 1'b1;
-          second_entry = e[ENTRY_W-1:0];
-          second_write = 1'b1;
-        end
-        if (write_wanted[e] && !found_first) begin
-          found_first = 1'b1;
-          first_entry = e[ENTRY_W-1:0];
-          first_write = 1'b1;
-        end
+        if (first_onehot[e]) first_row = first_row | row_q[e][LOG2N-1:SUB_W];
+        if (second_onehot[e]) second_row = second_row | row_q[e][LOG2N-1:SUB_W];
       end
 
       // The access served this cycle and a read that rides a prediction read
       // are passed over, because their state registers change only at the edge.
       skip_first = (served_p0[b] & (first_entry == want_entry_q[b]) &
-                    (first_write == want_write_q[b])) | (~first_write & ride_p0[first_entry]);
+                    (first_write == want_write_q[b])) | (~first_write & |(ride_p0 & first_onehot));
       want_valid_d[b] = skip_first ? found_second : found_first;
       want_write_d[b] = skip_first ? second_write : first_write;
       want_entry_d[b] = skip_first ? second_entry : first_entry;
+      want_row_d[b] = skip_first ? second_row : first_row;
     end
   end
 
@@ -486,65 +497,65 @@ module pn_wgt_lane #(
   always @(posedge clk) begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       want_entry_q[b] <= want_entry_d[b];
-      want_row_q[b]   <= row_q[want_entry_d[b]][LOG2N-1:SUB_W];
+      want_row_q[b]   <= want_row_d[b];
     end
   end
 
   // COVER REGISTERS
-  wire [LANE_ENTRIES-1:0] reused = alloc0_sel | alloc1_sel | fill_sel;
-  reg [SUBBANKS-1:0] cover_valid_d;
-  reg [ENTRY_W-1:0] cover_entry_d[0:SUBBANKS-1];
-
-  always @* begin
-    for (b = 0; b < SUBBANKS; b = b + 1) begin
-      if (use0_p0[b] & forward_hit_p0[0]) begin
-        cover_entry_d[b] = hit_entry0_p0;
-        cover_valid_d[b] = ~reused[hit_entry0_p0];
-      end else if (use1_p0[b] & forward_hit_p0[1]) begin
-        cover_entry_d[b] = hit_entry1_p0;
-        cover_valid_d[b] = ~reused[hit_entry1_p0];
-      end else begin
-        cover_entry_d[b] = cover_entry_q[b];
-        cover_valid_d[b] = cover_valid_q[b] & ~reused[cover_entry_q[b]];
-      end
-    end
-  end
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cover_valid_q <= {SUBBANKS{1'b0}};
     end else begin
-      cover_valid_q <= cover_valid_d;
+      cover_valid_q <= cover_valid_q | (busy_p0 & ((use0_p0 & {SUBBANKS{forward_hit_p0[0]}}) |
+                                                   (use1_p0 & {SUBBANKS{forward_hit_p0[1]}})));
     end
   end
 
   always @(posedge clk) begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      cover_entry_q[b] <= cover_entry_d[b];
-      cover_row_q[b]   <= row_q[cover_entry_d[b]][LOG2N-1:SUB_W];
+      if (use0_p0[b] & forward_hit_p0[0]) begin
+        cover_entry_q[b] <= hit_entry0_p0;
+        cover_row_q[b]   <= row0_p0[LOG2N-1:SUB_W];
+      end else if (use1_p0[b] & forward_hit_p0[1]) begin
+        cover_entry_q[b] <= hit_entry1_p0;
+        cover_row_q[b]   <= row1_p0[LOG2N-1:SUB_W];
+      end
     end
   end
 
   // FORWARDING REGISTERS
+  // The weight select is kept one-hot, so P1 is a single AND-OR level after the macros.
+  wire [SUBBANKS-1:0] sub0_onehot = {{(SUBBANKS - 1) {1'b0}}, 1'b1} << row0_p0[SUB_W-1:0];
+  wire [SUBBANKS-1:0] sub1_onehot = {{(SUBBANKS - 1) {1'b0}}, 1'b1} << row1_p0[SUB_W-1:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      forward_hit_q <= 2'b00;
+      read_select_q[0] <= {(SUBBANKS + 1) {1'b0}};
+      read_select_q[1] <= {(SUBBANKS + 1) {1'b0}};
     end else begin
-      forward_hit_q <= forward_hit_p0;
+      read_select_q[0] <= {forward_hit_p0[0], sub0_onehot & {SUBBANKS{~forward_hit_p0[0]}}};
+      read_select_q[1] <= {forward_hit_p0[1], sub1_onehot & {SUBBANKS{~forward_hit_p0[1]}}};
     end
   end
 
   always @(posedge clk) begin
     forward_value_q[0] <= forward0_p0;
     forward_value_q[1] <= forward1_p0;
-    read_sub_q[0] <= row0_p0[SUB_W-1:0];
-    read_sub_q[1] <= row1_p0[SUB_W-1:0];
   end
 
   // PREDICTION WEIGHTS
-  assign weight_p1[0+:WGT_W] = forward_hit_q[0] ? forward_value_q[0] :
-                               ram_rdata_p1[read_sub_q[0]*WGT_W+:WGT_W];
-  assign weight_p1[WGT_W+:WGT_W] = forward_hit_q[1] ? forward_value_q[1] :
-                                   ram_rdata_p1[read_sub_q[1]*WGT_W+:WGT_W];
+  reg [WGT_W-1:0] weight0_p1;
+  reg [WGT_W-1:0] weight1_p1;
+
+  always @* begin
+    weight0_p1 = forward_value_q[0] & {WGT_W{read_select_q[0][SUBBANKS]}};
+    weight1_p1 = forward_value_q[1] & {WGT_W{read_select_q[1][SUBBANKS]}};
+    for (b = 0; b < SUBBANKS; b = b + 1) begin
+      weight0_p1 = weight0_p1 | (ram_rdata_p1[b*WGT_W+:WGT_W] & {WGT_W{read_select_q[0][b]}});
+      weight1_p1 = weight1_p1 | (ram_rdata_p1[b*WGT_W+:WGT_W] & {WGT_W{read_select_q[1][b]}});
+    end
+  end
+
+  assign weight_p1 = {weight1_p1, weight0_p1};
 
 endmodule
