@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 TESTS :=
 -include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: ci lint test elab synth mutants clean FORCE
+.PHONY: ci lint test elab synth formal mutants clean FORCE
 
 ci: lint test elab mutants
 
@@ -92,6 +92,17 @@ test: $(foreach t,$(TESTS),build/test/$(t).status)
 
 KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 
+# FORMAL
+# Bounded checks at H=3 LOG2N=3 RING_W=3 UQ_W=2; each file states its depth.
+# The unbounded task "prove" of each file runs by hand.
+FORMAL := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
+
+formal: $(foreach f,$(FORMAL),build/formal/$(subst /,.,$(f)).log)
+	@echo "formal bounded checks passed: $(FORMAL)"
+
+build/formal/%.log: FORCE | build/formal
+	sby -f -d build/formal/$*_bmc dv/formal/$(subst .,/,$*).sby bmc > $@ 2>&1 || { tail -20 $@; exit 1; }
+
 # MUTANTS
 # Every row must be killed by its test, but for at most two waived rows.
 MUTANT_IDS := $(shell awk -F'\t' '/^M[0-9]/ {print $$1}' dv/mutants/mutants.tsv 2>/dev/null)
@@ -112,7 +123,7 @@ mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
 	echo "$$killed killed, $$waived waived, $$other not killed"; \
 	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
-build/lint build/elab build/synth build/test build/mutants:
+build/lint build/elab build/synth build/test build/formal build/mutants:
 	@mkdir -p $@
 
 clean:
