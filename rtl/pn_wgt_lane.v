@@ -72,21 +72,29 @@ module pn_wgt_lane #(
   endfunction
 
   // lowest set bit
+  // Each bit tests the bits below it with its own OR, so the search is a tree, not a ripple.
   function [LANE_ENTRIES-1:0] lowest;
     input [LANE_ENTRIES-1:0] bits;
+    integer k;
+    reg [LANE_ENTRIES-1:0] below;
     begin
-      lowest = bits & (~bits + 1'b1);
+      for (k = 0; k < LANE_ENTRIES; k = k + 1) begin
+        below = ~({LANE_ENTRIES{1'b1}} << k);
+        lowest[k] = bits[k] & ~|(bits & below);
+      end
     end
   endfunction
 
+  // highest set bit
   function [LANE_ENTRIES-1:0] highest;
     input [LANE_ENTRIES-1:0] bits;
     integer k;
-    reg [LANE_ENTRIES-1:0] reversed;
+    reg [LANE_ENTRIES-1:0] above;
     begin
-      for (k = 0; k < LANE_ENTRIES; k = k + 1) reversed[k] = bits[LANE_ENTRIES-1-k];
-      reversed = reversed & (~reversed + 1'b1);
-      for (k = 0; k < LANE_ENTRIES; k = k + 1) highest[k] = reversed[LANE_ENTRIES-1-k];
+      for (k = 0; k < LANE_ENTRIES; k = k + 1) begin
+        above = {{(LANE_ENTRIES - 1) {1'b1}}, 1'b0} << k;
+        highest[k] = bits[k] & ~|(bits & above);
+      end
     end
   endfunction
 
