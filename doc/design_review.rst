@@ -1,0 +1,161 @@
+Design review
+=============
+
+The architecture plan was reviewed before any RTL was written, by working
+concrete cases through it: operations meeting on one state, full queues, errors
+and resets in mid-operation, and the budgets recomputed. A second pass over the
+plan added rows R12 to R15. Each row below is a case that failed on the plan as
+first written, with its fix and the test or run that covers it. Test names are
+the make test names of ``make test`` (``dv/mk/*.mk``).
+
+Faults found
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - Commit ready counted only free update-queue entries. With one lane
+       starved and every commit training at two a cycle, the queue reached
+       16 while two accepted commits were still to be pushed, and two updates
+       were dropped after R, G and path had already moved on.
+     - serious
+     - Ready comes from a credit count: free entries less the commits in T0
+       and T1, low below two credits.
+     - ``uq_full``, ``uq_full_small``, ``trn_unit`` (starved lane, queue full); bound assertion that a push never meets a full queue; bounded proof of the queue bound and exactly-once ops (``make formal``)
+   * - R2
+     - Head and tail were 6-bit indexes. With 64 branches in flight the ring
+       read empty, ready rose and the next block overwrote the two oldest live
+       entries, and a resolution of the oldest was ignored as not live.
+     - serious
+     - 7-bit head and tail, liveness by age against the occupancy, rollback
+       sets the occupancy to the winner's age plus one.
+     - ``ring_full_redirect``, ``ring_full_flush``, ``dual_misp`` and their small-size runs; ``trk_unit``; bound assertion that occupancy never exceeds 64
+   * - R3
+     - A redirect in a cycle with no accepted request (ring full or front end
+       idle) left the checkpoint unused, so the next block was predicted from
+       the wrong-path SR. A corrected block with no valid slot did the same.
+     - serious
+     - At the end of the cycle after the redirect, SR and SG load the
+       checkpoint, or the selected candidate when P1 holds branches, unless a
+       newer redirect or a flush arrives.
+     - ``redirect_noreq`` (redirect with no request, then a block with no valid slot), ``ring_full_redirect``; the scoreboard checks the next y values and SR exactly
+   * - R4
+     - A flush together with two commits, and a request in the next cycle: SR
+       loaded from the R register missed those two commits.
+     - minor
+     - SR and SG load the next-state values of R and G.
+     - ``flush_commit2``
+   * - R5
+     - Lanes started one op a cycle and needed an idle sub-bank for both the
+       read and the write. Right after the clear sweep every branch trains, the
+       lanes fell behind, the queue filled, retire stalled and fetch stalled.
+       A one-block loop reading sub-bank s every cycle starved a lane whose op
+       targets another row of s.
+     - serious
+     - Lanes became write-back buffers: held weights take ops of either sign at
+       once, same-sign ops on a waiting weight merge, reads and writes ride
+       prediction reads of the same row with forwarding, and every idle
+       sub-bank can be used.
+     - ``one_block_loop`` (under the cycle watchdog), ``uq_full``, ``same_weight``, ``wgt_unit``; retire stalls on the program traces (``make targets``)
+   * - R6
+     - Two commits of a loop queued two +1 ops on one weight with lanes up to
+       16 entries apart, so one read could return v, v+1 or v+2, and each term
+       of y could lag differently. An old-or-new rule could not check y
+       exactly.
+     - serious
+     - Each op is reported as it takes effect (lane, queue entry), the
+       specification states which requests see it, and a bound monitor feeds
+       the report to the model.
+     - ``same_weight``, ``saturate``, ``redirect_train_row``; every test checks each y against the take-effect report
+   * - R7
+     - The plan said lanes never stall requests, but its own deadlock escape
+       (full queue, then full ring) stalls fetch.
+     - minor
+     - Wording fixed: that chain is the only way lane back-pressure reaches
+       fetch.
+     - ``one_block_loop``
+   * - R8
+     - Registered ready with the ring nearly full: a redirect frees entries but
+       the corrected block offered in the redirect cycle was refused.
+     - minor
+     - Superseded by R14.
+     - ``ring_full_redirect`` (see R14)
+   * - R9
+     - A predictions counter was required but only committed branches were
+       counted.
+     - minor
+     - NPRED counter of answered slots added.
+     - ``apb_regs``, ``csr_unit``
+   * - R10
+     - The update entry was sized 10 + 31 x 11 bits, leaving the bias op
+       without a sign bit.
+     - minor
+     - 32 x 11 = 352 bits.
+     - every top-level test (exactly-once accounting of each op), ``trn_unit``
+   * - R11
+     - The throughput test's back-end latency was unstated. At a 50-cycle mean
+       the usable ring caps fetch at about 0.91 blocks a cycle.
+     - minor
+     - The throughput test commits within a mean of 45 cycles and never stalls
+       commit.
+     - ``throughput`` and ``throughput_disabled``
+   * - R12
+     - An unshared op costs two accesses and a lane used at most two idle
+       sub-banks a cycle, so a lane completed 1.0 op a cycle, below the
+       budgeted 1.35. Training branches whose rows are not read again fill the
+       queue in about 53 cycles at 1.3 commits a cycle.
+     - serious
+     - The write-back buffer of R5 applies ops of either sign to held weights
+       without an access, takes two ops a cycle, and uses every idle
+       sub-bank.
+     - ``one_block_loop``, ``uq_full``, ``wgt_unit``; retire stalls under 1% on every program trace (``make targets``)
+   * - R13
+     - A redirect that is not a conditional-branch misprediction (an indirect
+       target miss or a BTB miss between branches t and t+1) had no recovery.
+       A resolution restores only the opposite direction, and a flush also
+       squashes the older live branches, so fetch could hang with the head
+       stuck.
+     - serious
+     - Squash-after port: the ring keeps a second checkpoint with the
+       predicted direction, and a squash-after of t restores it in one cycle
+       like a misprediction. With no older live branch the core uses flush.
+     - ``squash_after``, ``random_recovery``, ``random_recovery_small``, ``trk_unit`` (squash-after of a branch whose misprediction won)
+   * - R14
+     - With 63 live branches and registered ready low, a misprediction at age
+       5 frees the ring, but the corrected block offered in the redirect cycle
+       was accepted one cycle late.
+     - serious
+     - In a redirect cycle ready is also high when the winner's age is at most
+       RING - 3. This adds one input-to-output path, which the SDC budgets.
+     - ``ring_full_redirect``, ``ring_full_redirect_small``; the zero-bubble figure printed by every test
+   * - R15
+     - The asynchronous reset was released unsynchronized. Released near a
+       clock edge, units could leave reset one cycle apart and the clear sweep
+       start could be missed.
+     - serious
+     - A two-flop reset synchronizer with asynchronous assertion drives every
+       unit. Recovery and removal are timed from its output.
+     - ``reset_midtraffic`` (reset released mid-cycle, outputs checked in both synchronizer cycles), ``random_start``; the SDC times recovery and removal from the synchronizer output
+
+Cases that held
+---------------
+
+These were worked through on the plan and needed no change:
+
+* the SR recurrence and candidate indexing against the paper, and y of slot 1;
+* checkpoints for slot 0 and slot 1, and training indexes for one and two
+  commits in a cycle;
+* R advanced from prediction-time weights;
+* ring RAM write-before-read spacing, and the read ports of the parity banks;
+* the SUM_W range (32 weights of at most 128 fit in 14 bits);
+* two mispredictions in one cycle in either age order with the head wrapped;
+* resolution and commit of one branch in one cycle, and redirect plus flush;
+* enable and THETA changed in mid-traffic;
+* the P0, P1, recovery and commit timing budgets.
