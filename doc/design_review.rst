@@ -92,7 +92,7 @@ Faults found
        counted.
      - minor
      - NPRED counter of answered slots added.
-     - ``apb_regs``, ``csr_unit``
+     - ``apb_regs``, ``csr``
    * - R10
      - The update entry was sized 10 + 31 x 11 bits, leaving the bias op
        without a sign bit.
