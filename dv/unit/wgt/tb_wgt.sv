@@ -209,8 +209,10 @@ module tb_wgt;
         end
         MODE_LOOP: begin
           // rows of the loop's sub-banks other than the loop rows, plus the loop rows
-          int r = hot[bank][$urandom_range(7)];
-          int s = $urandom_range(1);
+          int r;
+          int s;
+          r = hot[bank][$urandom_range(7)];
+          s = $urandom_range(1);
           if ($urandom_range(3) == 0) return loop_row[s];
           return (r & ~3) | (loop_row[s] & 3);
         end
@@ -303,6 +305,11 @@ module tb_wgt;
     int rows[BANKS];
     bit incs[BANKS];
     int offered;
+    int op_q;
+    logic [2*BANKS-1:0] op_valid;
+    logic [2*BANKS*LOG2N-1:0] op_row;
+    logic [2*BANKS-1:0] op_inc;
+    logic [2*BANKS*UQ_W-1:0] op_entry;
 
     @(negedge clk);
     cycle++;
@@ -370,7 +377,8 @@ module tb_wgt;
       end
     end
 
-    for (int j = 0; j < BANKS; j++) queue.column[j] += pn_wgt_op_take[2*j] + pn_wgt_op_take[2*j+1];
+    for (int j = 0; j < BANKS; j++)
+      queue.column[j] += int'(pn_wgt_op_take[2*j]) + int'(pn_wgt_op_take[2*j+1]);
     queue.free_done();
 
     // commits push updates while the queue has room for two
@@ -397,18 +405,24 @@ module tb_wgt;
       else next_valid = 2'b00;
     end
 
+    // ops of each lane's column, oldest first
+    for (int j = 0; j < BANKS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        op_q = queue.entry_at(queue.column[j] + k);
+        op_valid[2*j+k] = (queue.column[j] + k) < queue.count;
+        op_row[(2*j+k)*LOG2N+:LOG2N] = LOG2N'(queue.row[op_q][j]);
+        op_inc[2*j+k] = queue.inc[op_q][j];
+        op_entry[(2*j+k)*UQ_W+:UQ_W] = UQ_W'(op_q);
+      end
+    end
+
     @(posedge clk);
     pn_req_rvalid_p0 <= next_valid;
     pn_req_row_p0 <= {LOG2N'(next_row1), LOG2N'(next_row0)};
-    for (int j = 0; j < BANKS; j++) begin
-      for (int k = 0; k < 2; k++) begin
-        int q = queue.entry_at(queue.column[j] + k);
-        pn_trn_op_valid[2*j+k] <= (queue.column[j] + k) < queue.count;
-        pn_trn_op_row[(2*j+k)*LOG2N+:LOG2N] <= LOG2N'(queue.row[q][j]);
-        pn_trn_op_inc[2*j+k] <= queue.inc[q][j];
-        pn_trn_op_entry[(2*j+k)*UQ_W+:UQ_W] <= UQ_W'(q);
-      end
-    end
+    pn_trn_op_valid <= op_valid;
+    pn_trn_op_row <= op_row;
+    pn_trn_op_inc <= op_inc;
+    pn_trn_op_entry <= op_entry;
   endtask
 
   branch_stream fetch_stream;
