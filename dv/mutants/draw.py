@@ -85,6 +85,8 @@ def main():
     parser.add_argument("--unit", required=True)
     parser.add_argument("--test", required=True)
     parser.add_argument("--count", type=int, required=True)
+    parser.add_argument("--top-up", action="store_true",
+                        help="add rows for files drawn before, on lines not yet drawn")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -93,18 +95,20 @@ def main():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()
                 if line and not line.startswith("#") and not line.startswith("id\t")]
     drawn = {row[1] for row in rows}
-    if drawn & set(args.files):
+    if drawn & set(args.files) and not args.top_up:
         raise SystemExit(f"already drawn: {sorted(drawn & set(args.files))}")
+    seed = f"{args.unit}-top-up-{len(rows)}" if args.top_up else args.unit
 
-    pool = [c for f in args.files for c in candidates(f)]
+    taken = {(row[1], row[4]) for row in rows}
+    pool = [c for f in args.files for c in candidates(f) if (c[0], c[2]) not in taken]
     control = [c for c in pool if CONTROL.search(c[2])]
     data = [c for c in pool if not CONTROL.search(c[2])]
     control_count = (args.count + 1) // 2
-    picked = shuffled(control, control_count, f"{args.unit}-control")
-    picked += shuffled(data, args.count - len(picked), f"{args.unit}-data")
+    picked = shuffled(control, control_count, f"{seed}-control")
+    picked += shuffled(data, args.count - len(picked), f"{seed}-data")
     if len(picked) < args.count:
         rest = [c for c in control if c not in picked]
-        picked += shuffled(rest, args.count - len(picked), f"{args.unit}-rest")
+        picked += shuffled(rest, args.count - len(picked), f"{seed}-rest")
 
     next_id = 1 + max((int(row[0][1:]) for row in rows), default=0)
     lines = []
