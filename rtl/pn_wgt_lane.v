@@ -254,8 +254,8 @@ module pn_wgt_lane #(
   // entries are free.
   always @* begin
     for (e = 0; e < LANE_ENTRIES; e = e + 1) begin
-      op_match0[e] = valid_q[e] & (row_q[e] == op_row0);
-      op_match1[e] = valid_q[e] & (row_q[e] == op_row1);
+      op_match0[e] = valid_q[e] & op_valid[0] & (row_q[e] == op_row0);
+      op_match1[e] = valid_q[e] & op_valid[1] & (row_q[e] == op_row1);
       upper[e] = (e >= victim_ptr_q);
     end
 
@@ -294,8 +294,9 @@ module pn_wgt_lane #(
 
   assign op_take = {take1, take0};
 
-  wire [LANE_ENTRIES-1:0] alloc0_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc0} << victim0;
-  wire [LANE_ENTRIES-1:0] alloc1_sel = {{(LANE_ENTRIES - 1) {1'b0}}, alloc1} << victim_op1;
+  wire [LANE_ENTRIES-1:0] alloc0_sel = {LANE_ENTRIES{alloc0}} & victim0_onehot;
+  wire [LANE_ENTRIES-1:0] alloc1_sel = {LANE_ENTRIES{alloc1}} &
+      (alloc0 ? victim1_onehot : victim0_onehot);
 
   // COVER FILL
   // A lane access blocked by prediction reads of a row the lane does not hold
@@ -306,7 +307,7 @@ module pn_wgt_lane #(
   wire fill1_p0 = |(blocked_p0 & use1_p0) & ~|match1_p0;
   wire fill_p0 = (fill0_p0 | fill1_p0) & ~alloc0 & ~alloc1 & (|free_entries) & ~sweep_q;
   wire [LOG2N-1:0] fill_row_p0 = fill0_p0 ? row0_p0 : row1_p0;
-  wire [LANE_ENTRIES-1:0] fill_sel = {{(LANE_ENTRIES - 1) {1'b0}}, fill_p0} << victim0;
+  wire [LANE_ENTRIES-1:0] fill_sel = {LANE_ENTRIES{fill_p0}} & victim0_onehot;
   wire [LANE_ENTRIES-1:0] apply0 = {LANE_ENTRIES{take0}} & op_match0;
   wire [LANE_ENTRIES-1:0] apply1 = {LANE_ENTRIES{take1}} & op_match1;
 
