@@ -73,7 +73,9 @@ pn_apb_pready             out  1      APB3 ready
 pn_apb_pslverr            out  1      APB3 error
 ========================  ===  =====  =================================================
 
-Every output except ``pn_req_ready_p0`` comes straight from a register.
+Every output except ``pn_req_ready_p0`` and ``pn_cmt_ready`` comes straight from
+a register. ``pn_cmt_ready`` is the AND of two registers (credits and the clear
+sweep).
 ``pn_req_ready_p0`` is the OR of a register and a term formed in the same cycle
 from ``pn_res_*``, ``pn_sqa_*`` and ``pn_flush`` (see Recovery), so the
 integrator must budget one input-to-output path from those ports. All inputs may
@@ -274,7 +276,9 @@ a + 1 or later. While ENABLE is 0, every answered slot is predicted not taken
 and no commit trains. R, G and path advance at every commit whatever ENABLE is.
 
 The registers sit on an APB3 slave with zero wait states: ``pn_apb_pready`` is
-high in every cycle outside reset and low during reset. Addresses are byte
+high in every cycle outside reset, except the first cycle after it, and low
+during reset. A transfer whose access phase falls in that first cycle gets one
+wait state, so a setup phase that started in reset still reads correct data. Addresses are byte
 addresses; every register is 32 bits wide and word aligned.
 
 ========  ===========  ======  =========  =====================================================

@@ -61,8 +61,13 @@ module pn_csr #(
                                          pn_csr_hit_npred | pn_csr_hit_ncmt |
                                          pn_csr_hit_nmisp | pn_csr_hit_nstall);
 
-  wire pn_csr_setup = pn_apb_psel & ~pn_apb_penable;
-  wire pn_csr_write = pn_apb_psel & pn_apb_penable & pn_apb_pwrite & pn_csr_mapped;
+  // Ready stays low for one cycle after reset. A setup phase that fell in reset
+  // is then captured in that cycle and the transfer ends one cycle late, where
+  // it would otherwise return the reset value of the response registers.
+  reg pn_csr_ready_q;
+  wire pn_csr_done = pn_apb_psel & pn_apb_penable & pn_csr_ready_q;
+  wire pn_csr_setup = pn_apb_psel & ~pn_csr_done;
+  wire pn_csr_write = pn_csr_done & pn_apb_pwrite & pn_csr_mapped;
 
   // CONTROL REGISTERS
   reg pn_csr_enable_q;
@@ -151,17 +156,17 @@ module pn_csr #(
     if (!rst_n) begin
       pn_csr_prdata_q  <= {DATA_W{1'b0}};
       pn_csr_pslverr_q <= 1'b0;
+      pn_csr_ready_q   <= 1'b0;
     end else begin
       pn_csr_prdata_q  <= (pn_csr_setup & ~pn_apb_pwrite) ? pn_csr_rdata : {DATA_W{1'b0}};
       pn_csr_pslverr_q <= pn_csr_setup & ~pn_csr_mapped;
+      pn_csr_ready_q   <= 1'b1;
     end
   end
 
   assign pn_apb_prdata  = pn_csr_prdata_q;
   assign pn_apb_pslverr = pn_csr_pslverr_q;
 
-  // Ready is the synchronized reset itself, a register output, so it is low
-  // in reset and high from the first cycle out of it.
-  assign pn_apb_pready  = rst_n;
+  assign pn_apb_pready  = pn_csr_ready_q;
 
 endmodule

@@ -35,7 +35,7 @@ module pn_csr_chk #(
 
   // SLAVE SIDE
   a_ready_outside_reset :
-  assert property (@(posedge clk) rst_n === 1'b1 |-> pn_apb_pready);
+  assert property (@(posedge clk) rst_n === 1'b1 ##1 rst_n === 1'b1 |-> pn_apb_pready);
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !pn_apb_pready);

@@ -244,9 +244,10 @@ class pn_model;
     end
     sweeping = c < ready_from;
 
-    sb.check(s.pready == 1, "pn_apb_pready low outside reset");
+    // Interface specification, Reset: one wait state in the first cycle out of reset
+    sb.check(s.pready == (c != sweep_first), "pn_apb_pready wrong outside reset");
+    if (s.psel && s.penable && c == sweep_first) sb.hit("apb_first_cycle_after_reset");
     if (s.psel && s.penable && s.pready) begin
-      if (c == sweep_first) sb.hit("apb_first_cycle_after_reset");
       if (c == ready_from) sb.hit("apb_first_cycle_after_sweep");
       apb_access(s);
     end

@@ -310,6 +310,8 @@ module tb_pn_csr #(
     @(negedge clk);
     check(apb.pready === 1'b0, "pready high one edge after reset release");
     @(negedge clk);
+    check(apb.pready === 1'b0, "pready high in the first cycle out of reset");
+    @(negedge clk);
     in_reset = 1'b0;
   endtask
 
