@@ -41,6 +41,29 @@ if ! (cd "$dir" && slang --quiet --ignore-unknown-modules -I rtl "$file") > "$di
   exit 0
 fi
 
+# PROOF
+# A row whose test is sby:<setup> is proved equivalent by that SymbiYosys
+# setup against the mutated copy, renamed <module>_mutant. The proof runs
+# every time, so a changed design cannot leave a stale result.
+if [[ $test == sby:* ]]; then
+  setup=${test#sby:}
+  module=$(basename "$file" .v)
+  mkdir -p "$dir/equiv"
+  sed "s/^module $module /module ${module}_mutant /" "$dir/$file" > "$dir/equiv/${module}_mutant.v"
+  if [ ! -f "$setup.sby" ]; then
+    verdict=MISSING
+  elif sby -f -d "$dir/proof" "$setup.sby" > "$dir/proof.log" 2>&1; then
+    verdict=EQUIVALENT
+  elif grep -q 'DONE (ERROR' "$dir/proof.log"; then
+    verdict=ERROR
+  else
+    verdict=SURVIVED
+  fi
+  echo "$verdict" > "$status"
+  echo "$id $verdict: $file:$line $test"
+  exit 0
+fi
+
 # RUN
 make -s -C "$dir" TESTS="$test" test > "$dir/run.log" 2>&1 || true
 result=$(cut -d' ' -f1 "$dir/build/test/$test.status" 2>/dev/null || echo MISSING)

@@ -1,0 +1,180 @@
+// Training unit against its mutant with the commit taken bit left unqualified.
+
+module m16_miter #(
+    parameter integer H      = 3,
+    parameter integer LOG2N  = 3,
+    parameter integer RING_W = 3,
+    parameter integer UQ_W   = 2
+) (
+    input wire clk,
+  input wire [1:0] pn_cmt_valid,
+  input wire [2*RING_W-1:0] pn_cmt_tag,
+  input wire [1:0] pn_cmt_taken,
+    input wire pn_wgt_sweep,
+    input wire pn_csr_enable,
+  input wire [12:0] pn_csr_theta,
+  input wire [2*LOG2N-1:0] pn_trk_cmt_row_t1,
+  input wire [2*14-1:0] pn_trk_cmt_y_t1,
+  input wire [1:0] pn_trk_cmt_dir_t1,
+  input wire [2*H*8-1:0] pn_trk_cmt_pwgt_t1,
+  input wire [2*(H+1)-1:0] pn_wgt_op_take,
+  input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_op_done
+);
+
+  // RESET
+  reg started = 1'b0;
+  wire rst_n = started;
+  always @(posedge clk) started <= 1'b1;
+
+  wire kept_pn_cmt_ready;
+  wire [1:0] kept_pn_trn_cmt_fire_t0;
+  wire [H*14-1:0] kept_pn_trn_r_next;
+  wire [H-1:0] kept_pn_trn_g_next;
+  wire [H*14-1:0] kept_pn_trn_r_q;
+  wire [H-1:0] kept_pn_trn_g_q;
+  wire [2*(H+1)-1:0] kept_pn_trn_op_valid;
+  wire [2*(H+1)*LOG2N-1:0] kept_pn_trn_op_row;
+  wire [2*(H+1)-1:0] kept_pn_trn_op_inc;
+  wire [2*(H+1)*UQ_W-1:0] kept_pn_trn_op_entry;
+  wire [UQ_W:0] kept_pn_trn_uq_level;
+  wire [1:0] kept_pn_trn_ev_cmt;
+  wire [1:0] kept_pn_trn_ev_misp;
+  wire kept_pn_trn_ev_stall;
+
+  wire mutant_pn_cmt_ready;
+  wire [1:0] mutant_pn_trn_cmt_fire_t0;
+  wire [H*14-1:0] mutant_pn_trn_r_next;
+  wire [H-1:0] mutant_pn_trn_g_next;
+  wire [H*14-1:0] mutant_pn_trn_r_q;
+  wire [H-1:0] mutant_pn_trn_g_q;
+  wire [2*(H+1)-1:0] mutant_pn_trn_op_valid;
+  wire [2*(H+1)*LOG2N-1:0] mutant_pn_trn_op_row;
+  wire [2*(H+1)-1:0] mutant_pn_trn_op_inc;
+  wire [2*(H+1)*UQ_W-1:0] mutant_pn_trn_op_entry;
+  wire [UQ_W:0] mutant_pn_trn_uq_level;
+  wire [1:0] mutant_pn_trn_ev_cmt;
+  wire [1:0] mutant_pn_trn_ev_misp;
+  wire mutant_pn_trn_ev_stall;
+
+  pn_trn #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W)
+  ) u_kept (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pn_cmt_valid(pn_cmt_valid),
+      .pn_cmt_tag(pn_cmt_tag),
+      .pn_cmt_taken(pn_cmt_taken),
+      .pn_wgt_sweep(pn_wgt_sweep),
+      .pn_csr_enable(pn_csr_enable),
+      .pn_csr_theta(pn_csr_theta),
+      .pn_trk_cmt_row_t1(pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1(pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
+      .pn_wgt_op_take(pn_wgt_op_take),
+      .pn_wgt_op_done(pn_wgt_op_done),
+      .pn_cmt_ready(kept_pn_cmt_ready),
+      .pn_trn_cmt_fire_t0(kept_pn_trn_cmt_fire_t0),
+      .pn_trn_r_next(kept_pn_trn_r_next),
+      .pn_trn_g_next(kept_pn_trn_g_next),
+      .pn_trn_r_q(kept_pn_trn_r_q),
+      .pn_trn_g_q(kept_pn_trn_g_q),
+      .pn_trn_op_valid(kept_pn_trn_op_valid),
+      .pn_trn_op_row(kept_pn_trn_op_row),
+      .pn_trn_op_inc(kept_pn_trn_op_inc),
+      .pn_trn_op_entry(kept_pn_trn_op_entry),
+      .pn_trn_uq_level(kept_pn_trn_uq_level),
+      .pn_trn_ev_cmt(kept_pn_trn_ev_cmt),
+      .pn_trn_ev_misp(kept_pn_trn_ev_misp),
+      .pn_trn_ev_stall(kept_pn_trn_ev_stall)
+  );
+
+  pn_trn_mutant #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W)
+  ) u_mutant (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pn_cmt_valid(pn_cmt_valid),
+      .pn_cmt_tag(pn_cmt_tag),
+      .pn_cmt_taken(pn_cmt_taken),
+      .pn_wgt_sweep(pn_wgt_sweep),
+      .pn_csr_enable(pn_csr_enable),
+      .pn_csr_theta(pn_csr_theta),
+      .pn_trk_cmt_row_t1(pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1(pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
+      .pn_wgt_op_take(pn_wgt_op_take),
+      .pn_wgt_op_done(pn_wgt_op_done),
+      .pn_cmt_ready(mutant_pn_cmt_ready),
+      .pn_trn_cmt_fire_t0(mutant_pn_trn_cmt_fire_t0),
+      .pn_trn_r_next(mutant_pn_trn_r_next),
+      .pn_trn_g_next(mutant_pn_trn_g_next),
+      .pn_trn_r_q(mutant_pn_trn_r_q),
+      .pn_trn_g_q(mutant_pn_trn_g_q),
+      .pn_trn_op_valid(mutant_pn_trn_op_valid),
+      .pn_trn_op_row(mutant_pn_trn_op_row),
+      .pn_trn_op_inc(mutant_pn_trn_op_inc),
+      .pn_trn_op_entry(mutant_pn_trn_op_entry),
+      .pn_trn_uq_level(mutant_pn_trn_uq_level),
+      .pn_trn_ev_cmt(mutant_pn_trn_ev_cmt),
+      .pn_trn_ev_misp(mutant_pn_trn_ev_misp),
+      .pn_trn_ev_stall(mutant_pn_trn_ev_stall)
+  );
+
+  // OUTPUTS
+  always @(*) begin
+    if (rst_n) begin
+      assert (kept_pn_cmt_ready == mutant_pn_cmt_ready);
+      assert (kept_pn_trn_cmt_fire_t0 == mutant_pn_trn_cmt_fire_t0);
+      assert (kept_pn_trn_r_next == mutant_pn_trn_r_next);
+      assert (kept_pn_trn_g_next == mutant_pn_trn_g_next);
+      assert (kept_pn_trn_r_q == mutant_pn_trn_r_q);
+      assert (kept_pn_trn_g_q == mutant_pn_trn_g_q);
+      assert (kept_pn_trn_op_valid == mutant_pn_trn_op_valid);
+      assert (kept_pn_trn_op_row == mutant_pn_trn_op_row);
+      assert (kept_pn_trn_op_inc == mutant_pn_trn_op_inc);
+      assert (kept_pn_trn_op_entry == mutant_pn_trn_op_entry);
+      assert (kept_pn_trn_uq_level == mutant_pn_trn_uq_level);
+      assert (kept_pn_trn_ev_cmt == mutant_pn_trn_ev_cmt);
+      assert (kept_pn_trn_ev_misp == mutant_pn_trn_ev_misp);
+      assert (kept_pn_trn_ev_stall == mutant_pn_trn_ev_stall);
+    end
+  end
+
+  // STATE
+  // The op columns are not reset, so both copies start with the same contents.
+  always @(*) begin
+    if (!rst_n) begin
+      assume (u_kept.g_lane[0].pn_trn_column_q == u_mutant.g_lane[0].pn_trn_column_q);
+      assume (u_kept.g_lane[1].pn_trn_column_q == u_mutant.g_lane[1].pn_trn_column_q);
+      assume (u_kept.g_lane[2].pn_trn_column_q == u_mutant.g_lane[2].pn_trn_column_q);
+      assume (u_kept.g_lane[3].pn_trn_column_q == u_mutant.g_lane[3].pn_trn_column_q);
+    end else begin
+      assert (u_kept.pn_trn_ready_q == u_mutant.pn_trn_ready_q);
+      assert (u_kept.pn_trn_valid_t1 == u_mutant.pn_trn_valid_t1);
+      assert (u_kept.pn_trn_path_q == u_mutant.pn_trn_path_q);
+      assert (u_kept.pn_trn_hist_q == u_mutant.pn_trn_hist_q);
+      assert (u_kept.pn_trn_sr_q == u_mutant.pn_trn_sr_q);
+      assert (u_kept.pn_trn_wr_q == u_mutant.pn_trn_wr_q);
+      assert (u_kept.pn_trn_free_q == u_mutant.pn_trn_free_q);
+      assert (u_kept.pn_trn_done_q == u_mutant.pn_trn_done_q);
+      assert (u_kept.g_lane[0].pn_trn_column_q == u_mutant.g_lane[0].pn_trn_column_q);
+      assert (u_kept.g_lane[0].pn_trn_rd0_q == u_mutant.g_lane[0].pn_trn_rd0_q);
+      assert (u_kept.g_lane[1].pn_trn_column_q == u_mutant.g_lane[1].pn_trn_column_q);
+      assert (u_kept.g_lane[1].pn_trn_rd0_q == u_mutant.g_lane[1].pn_trn_rd0_q);
+      assert (u_kept.g_lane[2].pn_trn_column_q == u_mutant.g_lane[2].pn_trn_column_q);
+      assert (u_kept.g_lane[2].pn_trn_rd0_q == u_mutant.g_lane[2].pn_trn_rd0_q);
+      assert (u_kept.g_lane[3].pn_trn_column_q == u_mutant.g_lane[3].pn_trn_column_q);
+      assert (u_kept.g_lane[3].pn_trn_rd0_q == u_mutant.g_lane[3].pn_trn_rd0_q);
+      assert (u_kept.pn_trn_taken_t1 == (u_mutant.pn_trn_taken_t1 & u_mutant.pn_trn_valid_t1));
+    end
+  end
+
+endmodule
