@@ -111,16 +111,17 @@ build/mutants/%.status: FORCE | build/mutants
 	@dv/mutants/run.sh $*
 
 mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
-	@killed=0; waived=0; other=0; \
+	@killed=0; equivalent=0; waived=0; other=0; \
 	for m in $(MUTANT_IDS); do \
 	  r=$$(cat build/mutants/$$m.status 2>/dev/null || echo MISSING); \
 	  case $$r in \
 	    KILLED) killed=$$((killed + 1));; \
+	    EQUIVALENT) equivalent=$$((equivalent + 1));; \
 	    WAIVED) waived=$$((waived + 1));; \
 	    *) other=$$((other + 1)); echo "not killed: $$m ($$r)";; \
 	  esac; \
 	done; \
-	echo "$$killed killed, $$waived waived, $$other not killed"; \
+	echo "$$killed killed, $$equivalent proved equivalent, $$waived waived, $$other not killed"; \
 	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
 build/lint build/elab build/synth build/test build/formal build/mutants:
