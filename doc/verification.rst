@@ -232,3 +232,67 @@ Limits
   random two-state start the synchronized reset can start low and give no
   falling edge before the first clock edge.
 * Cover points are counters printed by each test, not covergroups.
+
+Coverage
+--------
+
+We measure line and branch coverage of ``rtl/*.v`` with Verilator, because
+the simulator counts none. ``make coverage`` builds the top-level testbench
+twice with ``--coverage-line --coverage-user``, at the default parameters and
+at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, runs every top-level test but
+``model_selftest`` on a fixed seed (27 runs at full size, ``random_mix`` on two
+seeds, and the five ``*_small`` tests), merges the results
+with ``verilator_coverage`` and writes an annotated copy of the sources to
+``build/cov/annotated``. ``dv/cov/report.py`` then prints a table per RTL file,
+the cover properties of the checkers and the testbench cover points, and
+writes the uncovered lines and branches to ``build/cov/missed.txt``. The target
+fails when the line or the branch figure is below 90 %, or when a run fails.
+It takes about eight minutes on four cores (``COV_JOBS``).
+
+Verilator places its points in procedural code only:
+
+* A line point covers the statements of one block or ``case`` item of an
+  ``always`` process or a function. A source line counts as covered when every
+  point spanning it was hit. Continuous assignments and instances carry no
+  points, so ``pn_bpu.v`` has none.
+* A branch point is one arm of an ``if`` (each ``else if`` included) or of a
+  ``?:`` that Verilator instruments.
+* A point of a module with many instances (the lanes and the RAMs) counts as
+  hit when any instance hit it.
+
+The testbench builds in Verilator with width warnings only, and these are
+waived because they come from integer arithmetic in the classes and checkers.
+Verilator draws other random numbers than the simulator, so a seed gives
+another run there. Note that Verilator stops at the first ``$error``.
+
+``dv/cov/exclusions.txt`` lists every excluded range as file, first-last line
+and reason. The only exclusions are the ``PN_ASAP7`` branches of the two RAM
+wrappers, which simulation never builds, so they hold no points.
+
+Results of ``make coverage``, as source lines and branch points hit of those
+that Verilator instruments:
+
+=====================  ================  ================
+file                   lines             branches
+=====================  ================  ================
+``rtl/pn_bpu.v``       none              none
+``rtl/pn_csr.v``       15/15 (100 %)     20/20 (100 %)
+``rtl/pn_ram_1r1w.v``  1/1 (100 %)       4/4 (100 %)
+``rtl/pn_ram_sp.v``    1/1 (100 %)       4/4 (100 %)
+``rtl/pn_rcv.v``       1/1 (100 %)       8/8 (100 %)
+``rtl/pn_req.v``       9/9 (100 %)       12/12 (100 %)
+``rtl/pn_rst_sync.v``  1/1 (100 %)       2/2 (100 %)
+``rtl/pn_sum.v``       22/22 (100 %)     6/6 (100 %)
+``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)
+``rtl/pn_trn.v``       10/10 (100 %)     30/30 (100 %)
+``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)
+``rtl/pn_wgt_lane.v``  177/177 (100 %)   80/80 (100 %)
+total                  271/271 (100 %)   212/212 (100 %)
+=====================  ================  ================
+
+Every testbench cover point and every cover property of the checkers was hit,
+except ``c_back_to_back`` of ``pn_csr_chk``, because no top-level test starts
+an APB transfer in the cycle after the previous one ends.
+
+The unit testbenches are not part of the run, because the top-level tests
+already reach every point.

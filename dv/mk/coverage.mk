@@ -1,0 +1,69 @@
+# COVERAGE
+COV := build/cov
+COV_JOBS ?= 4
+COV_GOAL ?= 90
+COV_OPT ?= -O1
+
+# Modules are kept apart (-fno-inline) so that the lanes and RAMs share their
+# code. The generated code is built at -O1 because -Os takes a quarter hour on
+# it and -O0 runs the tests four times slower. Width warnings are waived
+# because they come only from integer arithmetic in the testbench classes and
+# checkers, and make lint holds the RTL to -Wall.
+VERILATOR_COV = verilator --binary --timing --assert --timescale 1ns/1ps \
+  --coverage-line --coverage-user -fno-inline -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+  --build-jobs $(COV_JOBS) -MAKEFLAGS OPT_FAST=$(COV_OPT) -o vtb
+
+# BUILDS
+COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/sva/*.sv)
+COV_BUILDS := top top_small
+top_COV_ARGS := -f dv/tb/tb.f --top-module tb_top
+top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL))
+
+$(COV)/obj_%/vtb: $(COV_SOURCES) dv/mk/coverage.mk
+	@mkdir -p $(@D)
+	@echo "verilator build $*"
+	@$(VERILATOR_COV) -Mdir $(@D) $($*_COV_ARGS) > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
+	@touch $@
+
+# RUNS
+# build:test:seed
+COV_RUNS := \
+  top:smoke:1 top:random_mix:2 top:random_mix:41 top:random_recovery:3 top:random_start:25 \
+  top:slot0_taken:1 top:y_zero:5 top:neg_min:6 top:theta_edge:7 top:saturate:8 top:same_weight:9 \
+  top:dual_misp:10 top:res_consecutive:11 top:res_commit:12 top:redirect_flush:13 \
+  top:redirect_noreq:14 top:ring_full_redirect:15 top:ring_full_flush:16 top:flush_commit2:17 \
+  top:redirect_train_row:18 top:squash_after:19 top:uq_full:20 top:ctrl_midtraffic:21 \
+  top:reset_midtraffic:22 top:apb_regs:23 top:one_block_loop:31 top:stale_events:32 \
+  top_small:random_mix:26 top_small:random_recovery:27 top_small:ring_full_redirect:28 \
+  top_small:uq_full:29 top_small:dual_misp:30
+
+cov_field = $(word $(2),$(subst :, ,$(1)))
+
+# random_start also starts every variable from a random value
+define cov_run
+$(COV)/run/$(subst :,.,$(1)).dat: $(COV)/obj_$(call cov_field,$(1),1)/vtb
+	@mkdir -p $$(@D)
+	@rm -f $$@ $$(@:.dat=.failed)
+	@if $$< +TEST=$(call cov_field,$(1),2) +verilator+seed+$(call cov_field,$(1),3) \
+	  $(if $(filter random_start,$(call cov_field,$(1),2)),+verilator+rand+reset+2) \
+	  +verilator+coverage+file+$$@ > $$(@:.dat=.log) 2>&1 && grep -q '^TEST PASSED' $$(@:.dat=.log); then \
+	  echo "PASS     $(1)"; else echo "FAIL     $(1)"; touch $$(@:.dat=.failed); fi
+endef
+$(foreach r,$(COV_RUNS),$(eval $(call cov_run,$(r))))
+
+.PHONY: coverage cov_runs
+cov_runs: $(foreach r,$(COV_RUNS),$(COV)/run/$(subst :,.,$(r)).dat)
+
+# A failed run fails the target, because its coverage may be cut short.
+coverage:
+	@rm -rf $(COV)/run $(COV)/annotated
+	@$(MAKE) --no-print-directory $(foreach b,$(COV_BUILDS),$(COV)/obj_$(b)/vtb)
+	@$(MAKE) --no-print-directory -j $(COV_JOBS) cov_runs
+	@verilator_coverage --write $(COV)/merged.dat $(COV)/run/*.dat
+	@verilator_coverage --annotate $(COV)/annotated --annotate-all --annotate-min 1 \
+	  $(COV)/merged.dat > $(COV)/annotate.log
+	@python3 dv/cov/report.py $(COV)/merged.dat --goal $(COV_GOAL) > $(COV)/report.txt; rc=$$?; \
+	cat $(COV)/report.txt; \
+	failed=$$(ls $(COV)/run/*.failed 2>/dev/null); \
+	[ -z "$$failed" ] || echo "failed runs, see their logs: $${failed//.failed/.log}"; \
+	[ $$rc -eq 0 ] && [ -z "$$failed" ]
