@@ -13,7 +13,17 @@ TESTS :=
 
 .PHONY: ci lint test elab synth formal mutants clean FORCE
 
-ci: lint test elab mutants
+# The steps run one after another, each with every job slot, and a failing
+# step does not stop the later ones.
+CI_STEPS := lint elab test mutants formal coverage
+
+ci:
+	@status=0; \
+	for step in $(CI_STEPS); do \
+	  $(MAKE) --no-print-directory $$step || { echo "ci step failed: $$step"; status=1; }; \
+	done; \
+	echo "tests: $$(cat build/test/summary.txt 2>/dev/null || echo '0 passed, 1 failed')"; \
+	exit $$status
 
 # LINT
 LINT_BUILDS := full full_asap7 small
@@ -86,7 +96,7 @@ test: $(foreach t,$(TESTS),build/test/$(t).status)
 	  esac; \
 	done; \
 	if [ -z "$(strip $(TESTS))" ]; then echo "no tests defined"; fail=$$((fail + 1)); fi; \
-	echo "$$pass passed, $$fail failed"; \
+	echo "$$pass passed, $$fail failed" | tee build/test/summary.txt; \
 	[ $$known -eq 0 ] || echo "$$known known failing"; \
 	[ $$fail -eq 0 ]
 
