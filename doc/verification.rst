@@ -296,3 +296,59 @@ an APB transfer in the cycle after the previous one ends.
 
 The unit testbenches are not part of the run, because the top-level tests
 already reach every point.
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on every ``dv/formal/*/*.sby`` at H = 3,
+LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task, which CI
+runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt), and an
+unbounded task with ``abc pdr``, which we run by hand. A small wrapper
+instantiates the unit, drives its inputs freely and constrains them only by
+the rules of the interface specification. The properties of sum, trk and wgt
+are also concurrent assertions in the bound checkers of those units, so the
+simulator checks them in every test at the delivered size.
+
+=======  ==============================================  =====  ==============  ========
+proof    property                                        depth  unbounded       bmc time
+=======  ==============================================  =====  ==============  ========
+trn      update queue bound, op entry order, every op    20     not run         80 s
+         taken once
+sum      y, d, both candidates of both slots and the     8      proved          4 s
+         state after the edge follow the recurrence
+         from the base, which is the checkpoint after a
+         redirect
+trk      the checkpoint read for a redirect winner is    16     open at 10 min  37 s
+         the word written at allocation (the flipped
+         state, or the kept state for a squash-after of
+         an entry whose flag is clear), occupancy at
+         most RING, head and next tag as specified
+wgt      a tracked weight read by a block or written     6      open at 7 min   150 s
+         back equals its value with every reported op
+         applied as one saturating step
+=======  ==============================================  =====  ==============  ========
+
+Depth counts cycles from reset, so a depth of 16 covers reset and 15 cycles of
+traffic. The sum and trk proofs together give the recovery invariant: the ring
+returns exactly the state formed at prediction, and that state and every later
+step follow the recurrence along the surviving path.
+
+Notes on the environments:
+
+* trk models the P1 register and the kill of the request pipeline, accepts a
+  block only while ready would be high, and issues a redirect only for a live
+  branch whose response has gone out, so no checkpoint is read in the cycle it
+  is written.
+* wgt checks one lane with LANE_ENTRIES = 2 and its four sub-banks modelled in
+  the wrapper. The row is symbolic, and the tracked weight starts from any
+  value, so the saturation limits are reached at once. The clear sweep is left
+  out, which starts the table from any contents. Read data of a sub-bank is
+  free in every cycle that does not follow a read.
+* The wgt bound is shallow: it covers reset and five cycles of traffic. A
+  depth of 7 did not finish within 7 minutes with Bitwuzla, and ``abc bmc3``
+  did not reach a depth of 6 within 10 minutes. The checker assertions
+  ``a_weight_value_0`` and ``a_weight_value_1`` (``pn_wgt_value_chk``) compare
+  every prediction read of every bank against a full table in simulation,
+  which covers the longer histories.
+* The lane is read with Yosys' own Verilog front end, because ``read_slang``
+  reports a net with two drivers in the victim select.

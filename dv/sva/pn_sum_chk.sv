@@ -171,6 +171,48 @@ module pn_sum_chk #(
       sel_1
   ));
 
+  // RECURRENCE
+  // Candidates and the state after the edge, recomputed from the base the
+  // block sees (the checkpoint after a redirect).
+  function automatic logic [CKPT_W-1:0] advance(input logic [CKPT_W-1:0] state,
+                                                input logic [ROWW_W-1:0] row, input logic dir);
+    logic [SR_W-1:0] sr;
+    logic [WGT_W-1:0] weight;
+    logic [SUM_W-1:0] prior;
+    for (int k = 1; k <= H; k++) begin
+      weight = row[(H+1-k)*WGT_W+:WGT_W];
+      if (!dir) weight = ~weight;
+      prior = (k == 1) ? '0 : state[(k-2)*SUM_W+:SUM_W];
+      sr[(k-1)*SUM_W+:SUM_W] = prior + {{(SUM_W - WGT_W) {weight[WGT_W-1]}}, weight};
+    end
+    return {state[CKPT_W-2:SR_W], dir, sr};
+  endfunction
+
+  wire [ROWW_W-1:0] row_0 = pn_wgt_w_p1[0+:ROWW_W];
+  wire [ROWW_W-1:0] row_1 = pn_wgt_w_p1[ROWW_W+:ROWW_W];
+  wire [CKPT_W-1:0] base_1 = advance(base, row_0, 1'b0);
+  wire signed [WGT_W-1:0] bias_1 = row_1[0+:WGT_W];
+  wire [CKPT_W-1:0] next_0 = advance(base, row_0, pn_sum_dir_p1[0]);
+  wire [CKPT_W-1:0] next_1 = advance(base_1, row_1, pn_sum_dir_p1[1]);
+
+  a_candidate_0 :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_0 |->
+      sel_0 == next_0 && alt_0 == advance(base, row_0, !pn_sum_dir_p1[0]));
+
+  a_y_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_sum_live_p1[1] |->
+      y_1 == base_1[(H-1)*SUM_W+:SUM_W] + SUM_W'(bias_1));
+
+  a_candidate_1 :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_sum_live_p1[1] |->
+      sel_1 == next_1 && alt_1 == advance(base_1, row_1, !pn_sum_dir_p1[1]));
+
+  a_restore_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      settled && pn_rcv_restore_p1 && pn_sum_live_p1 != 2'b00 |=> state_q == $past(
+      pn_sum_live_p1[1] ? next_1 : next_0
+  ));
+
 endmodule
 
 bind pn_sum pn_sum_chk #(

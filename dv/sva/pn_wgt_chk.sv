@@ -164,3 +164,165 @@ bind pn_wgt pn_wgt_chk #(
     .pn_wgt_op_take  (pn_wgt_op_take),
     .pn_wgt_op_done  (pn_wgt_op_done)
 );
+
+// Weight values against a table that applies every reported op as one
+// saturating step, bound into every pn_wgt.
+
+module pn_wgt_value_chk #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4
+) (
+    clk,
+    rst_n,
+    pn_req_rvalid_p0,
+    pn_req_row_p0,
+    pn_wgt_w_p1,
+    pn_wgt_sweep,
+    pn_trn_op_row,
+    pn_trn_op_inc,
+    pn_trn_op_entry,
+    pn_wgt_op_take,
+    pn_wgt_op_done
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "pn_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  input logic clk;
+  input logic rst_n;
+  input logic [1:0] pn_req_rvalid_p0;
+  input logic [2*LOG2N-1:0] pn_req_row_p0;
+  input logic [2*ROWW_W-1:0] pn_wgt_w_p1;
+  input logic pn_wgt_sweep;
+  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
+  input logic [2*BANKS-1:0] pn_trn_op_inc;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [2*BANKS-1:0] pn_wgt_op_take;
+  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+
+  localparam logic [WGT_W-1:0] WGT_MAX = {1'b0, {(WGT_W - 1) {1'b1}}};
+  localparam logic [WGT_W-1:0] WGT_MIN = {1'b1, {(WGT_W - 1) {1'b0}}};
+
+  function automatic logic [WGT_W-1:0] step(input logic [WGT_W-1:0] value, input logic inc);
+    if (inc) return (value == WGT_MAX) ? value : value + 1'b1;
+    return (value == WGT_MIN) ? value : value - 1'b1;
+  endfunction
+
+  // EXPECTED TABLE
+  // The sweep clears it; ops reported in one cycle apply oldest first.
+  localparam integer SLOTS = UQ + 2;
+
+  logic [WGT_W-1:0] table_q[BANKS][NROWS];
+  logic [UQ_W-1:0] next_entry[BANKS];
+  logic [UQ-1:0] outstanding[BANKS];
+  logic [LOG2N-1:0] op_row[BANKS][UQ];
+  logic [UQ-1:0] op_inc[BANKS];
+  logic [1:0] read_q;
+  logic [2*ROWW_W-1:0] expect_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      read_q <= '0;
+      for (int b = 0; b < BANKS; b++) begin
+        next_entry[b] <= '0;
+        outstanding[b] <= '0;
+        for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
+      end
+    end else begin
+      // a block sees every op reported before its acceptance cycle
+      read_q <= pn_req_rvalid_p0;
+      for (int s = 0; s < 2; s++) begin
+        for (int b = 0; b < BANKS; b++) begin
+          expect_q[s*ROWW_W+b*WGT_W+:WGT_W] <= table_q[b][pn_req_row_p0[s*LOG2N+:LOG2N]];
+        end
+      end
+
+      for (int b = 0; b < BANKS; b++) begin
+        automatic logic [UQ-1:0] done = pn_wgt_op_done[b*UQ+:UQ];
+        automatic logic [1:0] take = pn_wgt_op_take[2*b+:2];
+        automatic logic [UQ_W-1:0] entry0 = pn_trn_op_entry[(2*b)*UQ_W+:UQ_W];
+        automatic logic [UQ_W-1:0] entry1 = pn_trn_op_entry[(2*b+1)*UQ_W+:UQ_W];
+        automatic logic [LOG2N-1:0] row0 = pn_trn_op_row[(2*b)*LOG2N+:LOG2N];
+        automatic logic [LOG2N-1:0] row1 = pn_trn_op_row[(2*b+1)*LOG2N+:LOG2N];
+        automatic logic [SLOTS-1:0] apply = '0;
+        automatic logic [LOG2N-1:0] row[SLOTS];
+        automatic logic [SLOTS-1:0] inc;
+        automatic logic [WGT_W-1:0] value[SLOTS];
+
+        // reported ops, oldest first
+        for (int d = UQ; d >= 1; d--) begin
+          automatic logic [UQ_W-1:0] older = next_entry[b] - UQ_W'(d);
+          apply[UQ-d] = outstanding[b][older] && done[older];
+          row[UQ-d] = op_row[b][older];
+          inc[UQ-d] = op_inc[b][older];
+        end
+        apply[UQ] = take[0] && done[entry0];
+        row[UQ] = row0;
+        inc[UQ] = pn_trn_op_inc[2*b];
+        apply[UQ+1] = take[1] && done[entry1];
+        row[UQ+1] = row1;
+        inc[UQ+1] = pn_trn_op_inc[2*b+1];
+
+        // each step starts from the latest value of its row
+        for (int k = 0; k < SLOTS; k++) begin
+          value[k] = table_q[b][row[k]];
+          for (int m = 0; m < k; m++) begin
+            if (apply[m] && row[m] == row[k]) value[k] = value[m];
+          end
+          value[k] = step(value[k], inc[k]);
+        end
+
+        if (pn_wgt_sweep) begin
+          for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
+        end else begin
+          for (int k = 0; k < SLOTS; k++) begin
+            if (apply[k]) table_q[b][row[k]] <= value[k];
+          end
+        end
+
+        next_entry[b] <= next_entry[b] + UQ_W'(take[0]) + UQ_W'(take[1]);
+        outstanding[b] <= (outstanding[b] | (take[0] ? UQ'(1) << entry0 : '0) |
+                           (take[1] ? UQ'(1) << entry1 : '0)) & ~done;
+        if (take[0]) begin
+          op_row[b][entry0] <= row0;
+          op_inc[b][entry0] <= pn_trn_op_inc[2*b];
+        end
+        if (take[1]) begin
+          op_row[b][entry1] <= row1;
+          op_inc[b][entry1] <= pn_trn_op_inc[2*b+1];
+        end
+      end
+    end
+  end
+
+  a_weight_value_0 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q[0] |-> pn_wgt_w_p1[0+:ROWW_W] == expect_q[0+:ROWW_W]);
+
+  a_weight_value_1 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      read_q[1] |-> pn_wgt_w_p1[ROWW_W+:ROWW_W] == expect_q[ROWW_W+:ROWW_W]);
+
+endmodule
+
+bind pn_wgt pn_wgt_value_chk #(
+    .H     (H),
+    .LOG2N (LOG2N),
+    .RING_W(RING_W),
+    .UQ_W  (UQ_W)
+) u_pn_wgt_value_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pn_req_rvalid_p0(pn_req_rvalid_p0),
+    .pn_req_row_p0   (pn_req_row_p0),
+    .pn_wgt_w_p1     (pn_wgt_w_p1),
+    .pn_wgt_sweep    (pn_wgt_sweep),
+    .pn_trn_op_row   (pn_trn_op_row),
+    .pn_trn_op_inc   (pn_trn_op_inc),
+    .pn_trn_op_entry (pn_trn_op_entry),
+    .pn_wgt_op_take  (pn_wgt_op_take),
+    .pn_wgt_op_done  (pn_wgt_op_done)
+);

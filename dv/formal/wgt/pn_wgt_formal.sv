@@ -1,0 +1,212 @@
+// Weight lane with modelled sub-banks against one saturating weight.
+module pn_wgt_formal #(
+    parameter integer H            = 3,
+    parameter integer LOG2N        = 3,
+    parameter integer RING_W       = 3,
+    parameter integer UQ_W         = 2,
+    parameter integer LANE_ENTRIES = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [1:0] rvalid_p0,
+    input wire [2*LOG2N-1:0] row_p0,
+    input wire [1:0] op_valid,
+    input wire [2*LOG2N-1:0] op_row,
+    input wire [1:0] op_inc,
+    input wire [2*UQ_W-1:0] op_entry,
+    input wire [4*8-1:0] ram_idle_data,
+    input wire [LOG2N-1:0] tracked_row,
+    input wire [7:0] initial_value
+);
+
+  localparam integer WGT_W = 8;
+  localparam integer SUB_W = 2;
+  localparam integer SUBBANKS = 4;
+  localparam integer SUBROW_W = LOG2N - SUB_W;
+  localparam integer SUBROWS = 1 << SUBROW_W;
+  localparam integer UQ = 1 << UQ_W;
+  localparam [WGT_W-1:0] WGT_MAX = 8'h7f;
+  localparam [WGT_W-1:0] WGT_MIN = 8'h80;
+
+  wire [15:0] weight_p1;
+  wire [1:0] op_take;
+  wire [UQ-1:0] op_done;
+  wire [3:0] ram_ce_p0;
+  wire [3:0] ram_we_p0;
+  wire [4*SUBROW_W-1:0] ram_addr_p0;
+  wire [31:0] ram_wdata_p0;
+  wire [31:0] ram_rdata_p1;
+
+  pn_wgt_lane #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W),
+      .LANE_ENTRIES(LANE_ENTRIES)
+  ) u_lane (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sweep_q(1'b0),
+      .sweep_row_q({SUBROW_W{1'b0}}),
+      .rvalid_p0(rvalid_p0),
+      .row_p0(row_p0),
+      .weight_p1(weight_p1),
+      .op_valid(op_valid),
+      .op_row(op_row),
+      .op_inc(op_inc),
+      .op_entry(op_entry),
+      .op_take(op_take),
+      .op_done(op_done),
+      .ram_ce_p0(ram_ce_p0),
+      .ram_we_p0(ram_we_p0),
+      .ram_addr_p0(ram_addr_p0),
+      .ram_wdata_p0(ram_wdata_p0),
+      .ram_rdata_p1(ram_rdata_p1)
+  );
+
+  // RESET
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) assume (rst_n == started);
+
+  // The clear sweep is left out: the table starts from any contents, and
+  // the tracked weight starts at initial_value.
+  reg [LOG2N-1:0] tracked_q;
+  always @(posedge clk) tracked_q <= tracked_row;
+  always @(*) assume (!started || tracked_row == tracked_q);
+
+  // SUB-BANKS
+  // Read data is defined only in the cycle after a read.
+  reg [WGT_W-1:0] mem_q[0:SUBBANKS-1][0:SUBROWS-1];
+  reg [WGT_W-1:0] read_q[0:SUBBANKS-1];
+  reg [SUBBANKS-1:0] read_valid_q;
+
+  genvar s;
+  generate
+    for (s = 0; s < SUBBANKS; s = s + 1) begin : g_sub
+      wire [SUBROW_W-1:0] addr = ram_addr_p0[s*SUBROW_W+:SUBROW_W];
+      wire tracked_word = (tracked_row[SUB_W-1:0] == s) &&
+          (tracked_row[LOG2N-1:SUB_W] == addr);
+      integer r;
+
+      always @(posedge clk) begin
+        if (!started) begin
+          for (r = 0; r < SUBROWS; r = r + 1) begin
+            if (tracked_row[SUB_W-1:0] == s && tracked_row[LOG2N-1:SUB_W] == r)
+              mem_q[s][r] <= initial_value;
+          end
+        end else if (ram_ce_p0[s] && ram_we_p0[s]) begin
+          mem_q[s][addr] <= ram_wdata_p0[s*WGT_W+:WGT_W];
+        end
+        if (ram_ce_p0[s] && !ram_we_p0[s]) read_q[s] <= mem_q[s][addr];
+        read_valid_q[s] <= ram_ce_p0[s] && !ram_we_p0[s];
+      end
+
+      assign ram_rdata_p1[s*WGT_W+:WGT_W] = read_valid_q[s] ? read_q[s] :
+          ram_idle_data[s*WGT_W+:WGT_W];
+    end
+  endgenerate
+
+  // PREDICTION READS
+  // Two reads of one block use two different sub-banks.
+  wire [LOG2N-1:0] row0 = row_p0[0+:LOG2N];
+  wire [LOG2N-1:0] row1 = row_p0[LOG2N+:LOG2N];
+
+  always @(*) begin
+    assume (!(rvalid_p0[0] && rvalid_p0[1]) || row0[SUB_W-1:0] != row1[SUB_W-1:0]);
+  end
+
+  // OP STREAM
+  // Ops come in queue order, entry n mod UQ for the n-th, and an entry is
+  // offered again only after its op was reported.
+  reg [UQ_W-1:0] next_entry;
+  reg [UQ-1:0] outstanding;
+  reg [LOG2N-1:0] op_row_of[0:UQ-1];
+  reg [UQ-1:0] op_inc_of;
+
+  wire [UQ_W-1:0] entry0 = op_entry[0+:UQ_W];
+  wire [UQ_W-1:0] entry1 = op_entry[UQ_W+:UQ_W];
+  wire [UQ-1:0] taken_now = (op_take[0] ? ({{(UQ - 1) {1'b0}}, 1'b1} << entry0) : {UQ{1'b0}}) |
+      (op_take[1] ? ({{(UQ - 1) {1'b0}}, 1'b1} << entry1) : {UQ{1'b0}});
+
+  always @(*) begin
+    assume (!op_valid[1] || op_valid[0]);
+    assume (!op_valid[0] || entry0 == next_entry);
+    assume (!op_valid[1] || entry1 == next_entry + 1'b1);
+    assume (!op_valid[0] || !outstanding[entry0]);
+    assume (!op_valid[1] || !outstanding[entry1]);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      next_entry  <= {UQ_W{1'b0}};
+      outstanding <= {UQ{1'b0}};
+    end else begin
+      next_entry  <= next_entry + op_take[0] + op_take[1];
+      outstanding <= (outstanding | taken_now) & ~op_done;
+    end
+    if (op_take[0]) begin
+      op_row_of[entry0] <= op_row[0+:LOG2N];
+      op_inc_of[entry0] <= op_inc[0];
+    end
+    if (op_take[1]) begin
+      op_row_of[entry1] <= op_row[LOG2N+:LOG2N];
+      op_inc_of[entry1] <= op_inc[1];
+    end
+  end
+
+  // TRACKED WEIGHT
+  // Ops reported in one cycle apply oldest first, each one saturating step.
+  function automatic [WGT_W-1:0] step(input [WGT_W-1:0] value, input inc);
+    if (inc) step = (value == WGT_MAX) ? value : value + 1'b1;
+    else step = (value == WGT_MIN) ? value : value - 1'b1;
+  endfunction
+
+  reg [WGT_W-1:0] weight_q;
+  reg [WGT_W-1:0] weight_next;
+  reg [UQ_W-1:0] older;
+  integer d;
+
+  always @(*) begin
+    weight_next = weight_q;
+    for (d = UQ; d >= 1; d = d - 1) begin
+      older = next_entry - d[UQ_W-1:0];
+      if (outstanding[older] && op_done[older] && op_row_of[older] == tracked_row)
+        weight_next = step(weight_next, op_inc_of[older]);
+    end
+    if (op_take[0] && op_done[entry0] && op_row[0+:LOG2N] == tracked_row)
+      weight_next = step(weight_next, op_inc[0]);
+    if (op_take[1] && op_done[entry1] && op_row[LOG2N+:LOG2N] == tracked_row)
+      weight_next = step(weight_next, op_inc[1]);
+  end
+
+  always @(posedge clk) begin
+    if (!started) weight_q <= initial_value;
+    else weight_q <= weight_next;
+  end
+
+  // CHECKS
+  reg [1:0] read_tracked_q;
+  reg [WGT_W-1:0] read_expect_q;
+
+  always @(posedge clk) begin
+    read_tracked_q <= {2{rst_n}} & rvalid_p0 & {row1 == tracked_row, row0 == tracked_row};
+    read_expect_q  <= weight_q;
+  end
+
+  wire [SUB_W-1:0] tracked_sub = tracked_row[SUB_W-1:0];
+  wire [SUBROW_W-1:0] tracked_addr = tracked_row[LOG2N-1:SUB_W];
+  wire tracked_write = ram_ce_p0[tracked_sub] && ram_we_p0[tracked_sub] &&
+      ram_addr_p0[tracked_sub*SUBROW_W+:SUBROW_W] == tracked_addr;
+  wire [WGT_W-1:0] tracked_wdata = ram_wdata_p0[tracked_sub*WGT_W+:WGT_W];
+
+  always @(*) begin
+    if (rst_n) begin
+      assert ((op_done & ~(outstanding | taken_now)) == {UQ{1'b0}});
+      if (read_tracked_q[0]) assert (weight_p1[0+:WGT_W] == read_expect_q);
+      if (read_tracked_q[1]) assert (weight_p1[WGT_W+:WGT_W] == read_expect_q);
+      if (tracked_write) assert (tracked_wdata == weight_q);
+    end
+  end
+
+endmodule
