@@ -95,6 +95,7 @@ generates (`doc/workloads.rst`).
 | Size | | 397,756 cells, 39,314 registers, 128 fakeram_512x8, 56 fakeregfile_32x46, 78,111 um2 | `make synth` |
 | Coverage | 90% of lines and branches | 100% of the line and branch points Verilator instruments | `make coverage` |
 | Mutants | 30 faults, at most two waived | 27 killed, 3 proved equivalent, 0 waived | `make mutants` |
+| Formal | the invariants at h = 3, n = 8 | recovery of SR proved unbounded on pn_sum and to depth 16 on pn_trk; weight saturation to depth 6 on one lane; update queue bound and exactly-once ops to depth 20 on pn_trn | `make formal` |
 
 Mispredictions per thousand branches on the program traces, beside a gshare
 model (2^14 two-bit counters, 14 bits of history), as information:
@@ -138,6 +139,12 @@ Each line is a gap that stands today, with its reason.
   (h = 3, n = 8), not with eqy, which could not relate the register M16
   changes. The proof for M25 covers the training side, and the lane's half of
   that argument rests on reading the line.
+- The proofs on pn_trk, pn_wgt_lane and pn_trn are bounded (depths 16, 6 and
+  20), because unbounded runs did not finish in ten minutes. The lane proof
+  takes one lane with two entries and leaves out the clear sweep, the winner
+  select of pn_rcv is not proved, and exactly-once training is proved on the
+  training side only (the lanes' side is checked by bound assertions in every
+  test).
 - Coverage counts only the points Verilator instruments, which are in
   procedural code. Continuous assignments and `pn_bpu.v` carry none.
 - The cover property of back-to-back APB transfers is never hit, and the
