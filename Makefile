@@ -104,14 +104,21 @@ KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 
 # FORMAL
 # Bounded checks at H=3 LOG2N=3 RING_W=3 UQ_W=2; each file states its depth.
-# The unbounded task "prove" of each file runs by hand.
+# The unbounded task "prove" runs in CI only where it closes in seconds; the
+# others run by hand.
 FORMAL := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
+FORMAL_PROVE := sum/sum
 
-formal: $(foreach f,$(FORMAL),build/formal/$(subst /,.,$(f)).log)
+formal: $(foreach f,$(FORMAL),build/formal/$(subst /,.,$(f)).log) \
+        $(foreach f,$(FORMAL_PROVE),build/formal/$(subst /,.,$(f)).prove)
 	@echo "formal bounded checks passed: $(FORMAL)"
+	@echo "formal unbounded proofs passed: $(FORMAL_PROVE)"
 
 build/formal/%.log: FORCE | build/formal
 	sby -f -d build/formal/$*_bmc dv/formal/$(subst .,/,$*).sby bmc > $@ 2>&1 || { tail -20 $@; exit 1; }
+
+build/formal/%.prove: FORCE | build/formal
+	sby -f -d build/formal/$*_prove dv/formal/$(subst .,/,$*).sby prove > $@ 2>&1 || { tail -20 $@; exit 1; }
 
 # MUTANTS
 # Every row must be killed by its test, but for at most two waived rows.
