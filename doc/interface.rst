@@ -110,7 +110,7 @@ predicted not taken, both branches are predicted in the same block, with slot 0
 first.
 
 Training. When the branch commits, the predictor trains if CTRL.ENABLE is 1 and
-either o != d or |y| <= THETA. Training applies these saturating steps:
+either o != d or abs(y) <= THETA. Training applies these saturating steps:
 
 * W[i][0] += (o ? +1 : -1)
 * for j = 1..H: W[path[j]][j] += (G[j-1] == o ? +1 : -1)

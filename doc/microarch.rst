@@ -160,22 +160,22 @@ pn_rcv_flush_load_p1        1      sum     registered: SR and SG load R and G ne
 
 Training (pn_trn):
 
-=========================  ===========  ======  ==========================================
-signal                     width        to      meaning
-=========================  ===========  ======  ==========================================
-pn_trn_cmt_fire_t0         2            trk     commit slots accepted this cycle
-pn_trn_r_next              SR_W         sum     R after this cycle's T1 commits
-pn_trn_g_next              H            sum     G after this cycle's T1 commits
-pn_trn_r_q                 SR_W         (obs)   R register
-pn_trn_op_valid            2*BANKS      wgt     op k of lane j is available (bit 2j+k)
-pn_trn_op_row              2*BANKS*L    wgt     row of op k of lane j
-pn_trn_op_inc              2*BANKS      wgt     1 = +1, 0 = -1
-pn_trn_op_entry            2*BANKS*UQ_W wgt     queue entry of op k of lane j
-pn_trn_uq_level            UQ_W+1       csr     entries in use
-pn_trn_ev_cmt              2            csr     commits accepted this cycle (count)
-pn_trn_ev_misp             2            csr     mispredicted commits in T1 (count)
-pn_trn_ev_stall            1            csr     retire stall this cycle
-=========================  ===========  ======  ==========================================
+=========================  ============  ======  ==========================================
+signal                     width         to      meaning
+=========================  ============  ======  ==========================================
+pn_trn_cmt_fire_t0         2             trk     commit slots accepted this cycle
+pn_trn_r_next              SR_W          sum     R after this cycle's T1 commits
+pn_trn_g_next              H             sum     G after this cycle's T1 commits
+pn_trn_r_q                 SR_W          (obs)   R register
+pn_trn_op_valid            2*BANKS       wgt     op k of lane j is available (bit 2j+k)
+pn_trn_op_row              2*BANKS*L     wgt     row of op k of lane j
+pn_trn_op_inc              2*BANKS       wgt     1 = +1, 0 = -1
+pn_trn_op_entry            2*BANKS*UQ_W  wgt     queue entry of op k of lane j
+pn_trn_uq_level            UQ_W+1        csr     entries in use
+pn_trn_ev_cmt              2             csr     commits accepted this cycle (count)
+pn_trn_ev_misp             2             csr     mispredicted commits in T1 (count)
+pn_trn_ev_stall            1             csr     retire stall this cycle
+=========================  ============  ======  ==========================================
 
 Registers (pn_csr): ``pn_csr_enable`` (to sum and trn) and ``pn_csr_theta``
 (THETA_W bits, to trn).
