@@ -58,7 +58,7 @@ workloads in `doc/workloads.rst`. The review of the plan is in
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
-coverage one after another, in about 12 minutes on eight cores. It needs
+coverage one after another, in about 10 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the team's simulator and synthesis
 tool (see `tools/README.rst`), and the Debian packages
 `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run` installs.
