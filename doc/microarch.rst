@@ -37,7 +37,8 @@ address bit tied low, ``fakeregfile_32x46`` tiles) under the define
 data after it, in the next cycle.
 
 Every module takes the parameters ``H``, ``LOG2N``, ``RING_W`` and ``UQ_W`` and
-includes ``pn_params.vh`` for the derived sizes. Vectors of per-slot, per-bank
+includes ``pn_params.vh`` for the derived sizes. ``pn_bpu``, ``pn_wgt`` and
+``pn_wgt_lane`` also take ``LANE_W``, and a lane holds LANE = 2^LANE_W weights. Vectors of per-slot, per-bank
 or per-SR-element fields are flattened with element k at ``[k*W +: W]``. SR
 vectors hold SR[k] for k = 1..H at ``[(k-1)*SUM_W +: SUM_W]``. A checkpoint is
 ``{hist[H-1:0], sr[SR_W-1:0]}`` with hist bit 0 the most recent direction.
@@ -87,17 +88,27 @@ pn_req_row_p1              2*L    trk     rows of the block in P1
 
 Weight store (pn_wgt):
 
-=========================  =========  ======  ==========================================
-signal                     width      to      meaning
-=========================  =========  ======  ==========================================
-pn_wgt_w_p1                2*ROWW_W   sum,    weights of banks 0..H for slot 1, slot 0,
-                                      trk     as the request sees them
-pn_wgt_sweep               1          req,    clear sweep in progress
-                                      trn,
-                                      csr
-pn_wgt_op_take             2*BANKS    trn     lane j takes op k this cycle (bit 2j+k)
-pn_wgt_op_done             BANKS*UQ   trn     take-effect report (bit j*UQ+q)
-=========================  =========  ======  ==========================================
+=========================  ============  ======  ==========================================
+signal                     width         to      meaning
+=========================  ============  ======  ==========================================
+pn_wgt_w_p1                2*ROWW_W      sum,    weights of banks 0..H for slot 1, slot 0,
+                                         trk     as the request sees them
+pn_wgt_sweep               1             req,    clear sweep in progress
+                                         trn,
+                                         csr
+pn_wgt_op_take             2*BANKS       trn     lane j takes op k of its op stage this
+                                                 cycle (bit 2j+k); take 1 implies take 0
+pn_wgt_wait_q              BANKS*UQ      trn     bit j*UQ+q: a lane-j entry that waits for
+                                                 its old value holds deferred ops, the
+                                                 oldest from queue entry q (from registers)
+pn_wgt_take_now            2*BANKS       (obs)   the op taken as bit 2j+k took effect at
+                                                 once, on a held weight
+pn_wgt_take_slot           2*BANKS*      (obs)   lane entry that a deferred op joined
+                           LANE_W
+pn_wgt_arrive              BANKS*LANE    (obs)   bit j*LANE+e: the old value of entry e of
+                                                 lane j arrived; every op deferred into it
+                                                 takes effect this cycle
+=========================  ============  ======  ==========================================
 
 Partial-sum engine (pn_sum):
 
@@ -167,10 +178,11 @@ pn_trn_cmt_fire_t0         2             trk     commit slots accepted this cycl
 pn_trn_r_next              SR_W          sum     R after this cycle's T1 commits
 pn_trn_g_next              H             sum     G after this cycle's T1 commits
 pn_trn_r_q                 SR_W          (obs)   R register
-pn_trn_op_valid            2*BANKS       wgt     op k of lane j is available (bit 2j+k)
-pn_trn_op_row              2*BANKS*L     wgt     row of op k of lane j
-pn_trn_op_inc              2*BANKS       wgt     1 = +1, 0 = -1
-pn_trn_op_entry            2*BANKS*UQ_W  wgt     queue entry of op k of lane j
+pn_trn_op_valid_q          2*BANKS       wgt     op stage of lane j holds op k (bit 2j+k);
+                                                 op 1 valid implies op 0 valid
+pn_trn_op_row_q            2*BANKS*L     wgt     row of op k of lane j
+pn_trn_op_inc_q            2*BANKS       wgt     1 = +1, 0 = -1
+pn_trn_op_entry_q          2*BANKS*UQ_W  wgt     queue entry of op k of lane j
 pn_trn_uq_level            UQ_W+1        csr     entries in use
 pn_trn_ev_cmt              2             csr     commits accepted this cycle (count)
 pn_trn_ev_misp             2             csr     mispredicted commits in T1 (count)
@@ -183,32 +195,128 @@ Registers (pn_csr): ``pn_csr_enable`` (to sum and trn) and ``pn_csr_theta``
 Take-effect report
 ------------------
 
-This interface is specified so that the testbench can observe it with a bound
-monitor. ``pn_wgt_op_done[j*UQ + q]`` is high for one cycle, exactly once for
-every op pushed, in the cycle the op of bank j from update queue entry q takes
-effect. Update entry q holds the n-th update pushed since reset, for n mod UQ =
-q. The visibility rule of the interface specification is stated against this
-cycle: a block accepted in cycle c sees every op reported in cycles up to c - 1.
+The report is specified so that the testbench can rebuild, with a bound
+monitor on ``pn_wgt``, the cycle in which each op takes effect. Update entry q
+holds the n-th update pushed since reset, for n mod UQ = q. An op of lane j
+takes effect in one of two ways:
 
-Op streams. For each lane j, ``pn_trn`` presents the two oldest ops of column j
-that the lane has not taken (op 0 older). A lane takes op 0, or op 0 and op 1, in
-a cycle (``pn_wgt_op_take``), and a taken op leaves the column. ``pn_trn``
-frees the oldest queue entry once every lane has reported its op.
+* at once, in the cycle its lane takes it (``pn_wgt_op_take`` and
+  ``pn_wgt_take_now`` both set), when the lane holds the weight;
+* deferred, when the lane does not hold the weight yet. The op joins lane
+  entry ``pn_wgt_take_slot`` in the cycle it is taken, and takes effect in the
+  first cycle, from that one on, in which ``pn_wgt_arrive`` is set for that
+  entry. Every op deferred into an entry takes effect in that cycle.
+
+The queue entry of a taken op is ``pn_trn_op_entry_q`` of its op stage slot in
+the same cycle. The visibility rule of the interface specification is stated
+against the cycle in which an op takes effect: a block accepted in cycle c sees
+every op that took effect in cycles up to c - 1.
+
+Op stage and freeing
+--------------------
+
+``pn_trn`` keeps a column of the update queue for every lane and, in front of
+each lane, an op stage of two registers. The stage holds the two oldest ops of
+the column that the lane has not taken (op 0 older). A lane takes op 0, or op 0
+and op 1, in a cycle (``pn_wgt_op_take``). At the edge the taken ops leave the
+stage and the stage refills in column order from the kept op 1 and the next
+two column entries. An update pushed at the end of its T1 cycle reaches the
+stage one cycle later, so a lane can take its op two cycles after T1. The lane
+sees only registers on the op side, so no path runs from the column read mux
+through the lane.
+
+Per lane, the take pointer counts the ops the lane has taken. An op taken on a
+held weight takes effect at once. A deferred op waits in a lane entry until its
+old value arrives, and a waiting entry records the queue entry of its oldest
+op. Ops of one lane are taken in queue order and entries are freed in queue
+order, so a waiting entry never holds an op older than the oldest entry in use
+(f). Entry f is complete when every lane has taken its op from f and no lane
+entry waits with its oldest op from f (``pn_wgt_wait_q``). Entry f + 1 is
+complete when, in addition, every lane has taken its op from f + 1 and no lane
+entry waits with its oldest op from f + 1. Up to two complete entries are freed
+a cycle, one cycle after their last op took effect, as before.
 
 Weight store
 ------------
 
 Prediction reads own their sub-banks: a block reads one sub-bank per slot in
 every bank, always two different ones. Each bank has a training lane, a
-write-back buffer of a few weights. A lane takes up to two ops a cycle in column
-order. An op on a weight the lane holds applies at once, whatever its sign. An op
-on a weight the lane does not hold allocates an entry that waits for the old
-value, and later ops of the same sign on it merge into a count; an op of the
-other sign waits. The old value comes from a prediction read of the same row, or
-from a read on an idle sub-bank. Held weights that changed are written back on
-idle sub-banks, or in place of a prediction read of the same row, and every
-prediction read of a held row is served from the lane (forwarding). A lane may
-use every sub-bank that no prediction read uses in a cycle.
+write-back buffer of LANE weights, each entry holding one row of the bank. Rows
+in a lane are distinct. An entry is free when it is invalid, or when it holds a
+value that matches the sub-bank (clean).
+
+=========  ========  ==============================================
+field      bits      meaning
+=========  ========  ==============================================
+valid      1         entry holds a row
+known      1         the value is held (else the entry waits)
+dirty      1         held value differs from the sub-bank
+row        LOG2N     row of the weight
+value      8         held value
+sign       1         sign of the deferred ops of a waiting entry
+count      UQ_W + 1  deferred ops of a waiting entry
+first      UQ_W      queue entry of the oldest deferred op
+arrive     1         old value is on the sub-bank output
+recent     1         replacement bit
+=========  ========  ==============================================
+
+Ops. A lane looks at op 0 and op 1 of its stage and compares their rows with
+every entry. Op 1 is taken only with op 0, and:
+
+* an op on a held weight applies at once as a saturating step, whatever its
+  sign. Two ops on one held weight in one cycle step twice, op 0 first;
+* an op on a waiting weight of the same sign is deferred into it (count + 1).
+  An op of the other sign is not taken and waits in the stage;
+* an op on a row the lane does not hold allocates a free entry, which waits
+  with count 1 and first set to the op's queue entry. An op 1 on the same row
+  and of the same sign joins that entry (count 2); of the other sign it waits.
+  With no free entry the op waits;
+* a waiting entry with count 0 (a cover fill, below) takes the sign and first
+  of the first op deferred into it.
+
+Arithmetic is shared: the lane has two step units and four settle units. Step
+unit 0 takes the held value that op 0 matches (one-hot select) and step unit 1
+takes either the output of step unit 0 (both ops on one weight) or the held
+value that op 1 matches. Settle unit b takes the read data of sub-bank b and
+the sign and count, with this cycle's deferred ops added, of the one entry whose
+old value arrives on b. At most one value arrives on a sub-bank in a cycle,
+because rows in a lane are distinct and a sub-bank returns one row. The settle
+unit clamps old +/- count to -128..+127, which equals count saturating steps of
+one sign.
+
+Old values. A waiting entry gets its old value either from a prediction read
+of its row in the same cycle (it rides the read), or from a lane read on an
+idle sub-bank. An entry allocated on the row of a prediction read of the same
+cycle rides that read. The value arrives on the sub-bank output in the next
+cycle (arrive), the entry becomes known and dirty when its value changed, and
+its deferred ops take effect in that cycle.
+
+Sub-bank access. Each sub-bank has a want register naming the lane's next
+access on it: a read for a waiting entry ahead of a write-back of a dirty
+entry. The want is served on a sub-bank that no prediction read uses, or in
+place of a prediction read of the same row for a write-back (the read is served
+from the lane), or on a sub-bank whose prediction read is of a cover row. A
+lane may use every sub-bank that no prediction read uses in a cycle. A
+write-back makes the entry clean; it keeps the value and serves reads until it
+is replaced.
+
+Forwarding. A prediction read of a held row is served from the lane with the
+value at the start of the cycle. The P1 select is one-hot among the four
+sub-bank outputs and the forwarded register, so P1 is one AND-OR level after the
+macros.
+
+Cover fill. A lane access blocked by prediction reads of a row the lane does not
+hold loads that row into a free entry from the read itself (count 0). The row
+then becomes the sub-bank's cover, and its next prediction read is served from
+the lane and frees the sub-bank.
+
+Replacement. A free entry is chosen among those not recently used, from a
+rotating pointer, and the recent bits clear when every free entry is recent.
+The entry of op 1's row is replaced only when no other entry is free.
+
+Clear sweep. The sweep writes zero to every sub-bank row, all sub-banks in
+parallel, and the lanes take no op and issue no access while it runs. Lanes
+are empty when it starts, because it follows reset.
 
 Lane back-pressure reaches the request port only through the chain full update
 queue, then low commit ready, then a full ring. The chain ends because a full
