@@ -272,7 +272,13 @@ every entry. Op 1 is taken only with op 0, and:
   and of the same sign joins that entry (count 2); of the other sign it waits.
   With no free entry the op waits;
 * a waiting entry with count 0 (a cover fill, below) takes the sign and first
-  of the first op deferred into it.
+  of the first op deferred into it. When op 0 and op 1 both go to such an
+  entry, op 1 compares its sign with op 0's and waits when they differ.
+
+Two allocations in one cycle need two different free entries. Op 1's victim
+excludes every entry that op 0 matches or allocates, and when op 0 can only
+replace the clean entry that op 1 matches, op 1 is not taken. A cover fill
+allocates only in a cycle in which no op allocates.
 
 Arithmetic is shared: the lane has two step units and four settle units. Step
 unit 0 takes the held value that op 0 matches (one-hot select) and step unit 1
@@ -284,9 +290,12 @@ because rows in a lane are distinct and a sub-bank returns one row. The settle
 unit clamps old +/- count to -128..+127, which equals count saturating steps of
 one sign.
 
-Old values. A waiting entry gets its old value either from a prediction read
-of its row in the same cycle (it rides the read), or from a lane read on an
-idle sub-bank. An entry allocated on the row of a prediction read of the same
+Old values. A waiting entry whose read is not already in flight (arrive clear)
+gets its old value either from a prediction read of its row in the same cycle
+(it rides the read), or from a lane read on an idle sub-bank. The want of the
+next cycle passes over an entry that rides a read in this cycle, and only an
+entry that is still waiting settles and reports its arrival, so every waiting
+entry receives exactly one value. An entry allocated on the row of a prediction read of the same
 cycle rides that read. The value arrives on the sub-bank output in the next
 cycle (arrive), the entry becomes known and dirty when its value changed, and
 its deferred ops take effect in that cycle.
@@ -295,20 +304,23 @@ Sub-bank access. Each sub-bank has a want register naming the lane's next
 access on it: a read for a waiting entry ahead of a write-back of a dirty
 entry. The want is served on a sub-bank that no prediction read uses, or in
 place of a prediction read of the same row for a write-back (the read is served
-from the lane), or on a sub-bank whose prediction read is of a cover row. A
-lane may use every sub-bank that no prediction read uses in a cycle. A
-write-back makes the entry clean; it keeps the value and serves reads until it
-is replaced.
+from the lane), or on a sub-bank whose prediction read is of the row the lane
+holds as that sub-bank's cover (the read is served from the lane). A lane may
+use every sub-bank that no prediction read uses in a cycle. A write-back makes
+the entry clean unless an op changes its value in the same cycle; it keeps the
+value and serves reads until it is replaced.
 
 Forwarding. A prediction read of a held row is served from the lane with the
 value at the start of the cycle. The P1 select is one-hot among the four
 sub-bank outputs and the forwarded register, so P1 is one AND-OR level after the
 macros.
 
-Cover fill. A lane access blocked by prediction reads of a row the lane does not
-hold loads that row into a free entry from the read itself (count 0). The row
-then becomes the sub-bank's cover, and its next prediction read is served from
-the lane and frees the sub-bank.
+Cover fill. A lane access blocked by prediction reads of a row that has no
+valid entry in the lane loads that row into a free entry from the read itself
+(count 0). Once held, the row becomes the sub-bank's cover, and its next
+prediction read is served from the lane and frees the sub-bank. A cover counts
+only while its entry still holds the row with its value, which is checked from
+registers in every cycle.
 
 Replacement. A free entry is chosen among those not recently used, from a
 rotating pointer, and the recent bits clear when every free entry is recent.
