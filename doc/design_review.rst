@@ -159,3 +159,82 @@ These were worked through on the plan and needed no change:
 * resolution and commit of one branch in one cycle, and redirect plus flush;
 * enable and THETA changed in mid-traffic;
 * the P0, P1, recovery and commit timing budgets.
+
+Training lane redesign
+----------------------
+
+The lane change of the microarchitecture note (shared step and settle units,
+one first-op index per waiting entry, the take and arrival report, and the
+registered op stage) was reviewed the same way, from the documents alone,
+before its RTL was merged. Rows L1 to L6 are the faults found, each shown with
+a failing case on the design as first written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - A waiting entry rides a prediction read of its row in cycle c, and the
+       loop reads the row again in c+1. The entry, still waiting, rides again,
+       and the second value arrives in c+2 with count 0, undoing the settled
+       +1. If the entry had become clean, a new row allocated in it would take
+       the old row's data.
+     - serious
+     - Only a waiting entry whose read is not in flight rides a read or is
+       named by a want; only a waiting entry settles and reports arrival.
+     - ``one_block_loop``, ``wgt_unit``; checker assertions of one arrival per
+       waiting entry and per sub-bank
+   * - L2
+     - Fifteen entries dirty, entry 7 clean at +20. Op 0 steps entry 7 at
+       once while op 1 misses and replaces entry 7, so the step is lost (and
+       the mirror case with op 0 replacing op 1's entry). Two misses in one
+       cycle could pick one victim.
+     - serious
+     - Op 1's victim excludes the entries op 0 matches or allocates; op 1 is
+       not taken when op 0 can only replace op 1's entry; a cover fill only
+       allocates in a cycle with no op allocation.
+     - ``wgt_unit_small`` (two entries), ``uq_full_small``, ``same_weight``;
+       weight-value checker on every prediction read
+   * - L3
+     - A cover fill of a row that a waiting entry already holds, or that an op
+       allocates in the same cycle, puts one row in two entries, so two values
+       arrive on one sub-bank and the forwarding select is no longer one-hot.
+     - serious
+     - Cover fill only for a row with no valid entry, in a cycle with no op
+       allocation.
+     - ``one_block_loop``, ``redirect_train_row``; checker assertion of
+       distinct rows per lane
+   * - L4
+     - A write-back of entry 3 (+6) in the cycle an op steps it to +7 left the
+       entry clean at +7 with +6 in the sub-bank. Once replaced, a read
+       returned +6.
+     - serious
+     - Dirty stays set when an op changes the value in the write-back cycle.
+     - ``same_weight``, ``saturate``; weight-value checker on every
+       prediction read
+   * - L5
+     - A cover entry (count 0) with op 0 (+1) and op 1 (-1) on its row in one
+       cycle: the sign rule did not say which sign op 1 is compared with.
+     - minor
+     - Op 1 compares with op 0's sign and waits when they differ.
+     - ``same_weight``, ``wgt_unit``
+   * - L6
+     - A per-sub-bank cover register that outlives its entry would hand the
+       sub-bank to the lane while the read has no lane value.
+     - minor
+     - A cover counts only while its entry holds the row with its value,
+       checked from registers every cycle.
+     - ``one_block_loop``, ``wgt_unit``
+
+Cases that held: saturation of held and waiting weights of both signs, the
+visibility of an arrival and of an op taken at once, the freeing rule (first
+index at least the oldest entry in use, two freeings in one cycle, no early
+free, progress with a full lane), the op stage order and earliest take, the
+clear sweep, reset in mid-traffic, and the rebuilding of every op's
+take-effect cycle from the report, including an op deferred in its entry's
+arrival cycle.
