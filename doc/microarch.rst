@@ -231,7 +231,10 @@ old value arrives, and a waiting entry records the queue entry of its oldest
 op. Ops of one lane are taken in queue order and entries are freed in queue
 order, so a waiting entry never holds an op older than the oldest entry in use
 (f). Entry f is complete when every lane has taken its op from f and no lane
-entry waits with its oldest op from f (``pn_wgt_wait_q``). Entry f + 1 is
+entry waits with its oldest op from f (``pn_wgt_wait_q``). The wait bits come
+straight from the entries' own registers, so a bit is set in the cycle after
+the take that defers an op, and an entry with count 0 (a cover fill) sets
+none. Entry f + 1 is
 complete when, in addition, every lane has taken its op from f + 1 and no lane
 entry waits with its oldest op from f + 1. Up to two complete entries are freed
 a cycle, one cycle after their last op took effect, as before.
