@@ -11,11 +11,16 @@ interface pn_apb_if (
   logic [31:0] prdata;
   logic        pready;
   logic        pslverr;
+
+  clocking cb @(posedge clk);
+    input prdata, pready, pslverr;
+  endclocking
 endinterface
 
 // APB MASTER
-// Everything is driven and sampled on the falling edge, away from the
-// edge at which the slave samples.
+// Requests are driven on the falling edge and the slave's outputs are taken
+// through the clocking block, as they stand just before the rising edge that
+// ends the access phase.
 class pn_apb_driver;
   virtual pn_apb_if vif;
   int unsigned wait_limit = 8;
@@ -43,16 +48,17 @@ class pn_apb_driver;
     @(negedge vif.clk);
     vif.penable = 1'b1;
     timed_out   = 1'b0;
-    while (vif.pready !== 1'b1) begin
+    @(vif.cb);
+    while (vif.cb.pready !== 1'b1) begin
       if (waits == wait_limit) begin
         timed_out = 1'b1;
         break;
       end
       waits++;
-      @(negedge vif.clk);
+      @(vif.cb);
     end
-    rdata  = vif.prdata;
-    slverr = vif.pslverr;
+    rdata  = vif.cb.prdata;
+    slverr = vif.cb.pslverr;
     @(negedge vif.clk);
     idle();
   endtask
@@ -66,6 +72,8 @@ class pn_csr_model;
   bit enable;
   int unsigned theta;
   int unsigned count[4];  // NPRED, NCMT, NMISP, NSTALL
+  int unsigned count_setup_before[4];  // around the last setup edge
+  int unsigned count_setup_after[4];
   int unsigned theta_reset;
 
   function new(int h, int log2n, int ring_w, int uq_w);
@@ -91,8 +99,10 @@ class pn_csr_model;
     return {uq_w[7:0], ring_w[7:0], log2n[7:0], h[7:0]};
   endfunction
 
-  function void step(bit write, logic [11:0] addr, logic [31:0] wdata, int unsigned events[4]);
+  function void step(bit write, logic [11:0] addr, logic [31:0] wdata, int unsigned events[4],
+                     bit setup);
     int unsigned cleared = 4;
+    if (setup) count_setup_before = count;
     if (write && mapped(addr)) begin
       case (addr)
         12'h000: enable = wdata[0];
@@ -105,6 +115,7 @@ class pn_csr_model;
       endcase
     end
     foreach (count[i]) count[i] = (i == cleared) ? 0 : count[i] + events[i];
+    if (setup) count_setup_after = count;
   endfunction
 
   function logic [31:0] read(logic [11:0] addr, logic [31:0] status);
@@ -204,9 +215,9 @@ module tb_pn_csr #(
       12'hFFC
   };
 
-  // Model state at the last two edges, for counter reads.
-  int unsigned count_now[4];
-  int unsigned count_before[4];
+  // STATUS at the setup and access edges of the last transfer
+  logic [31:0] status_setup;
+  logic [31:0] status_access;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -221,19 +232,30 @@ module tb_pn_csr #(
   endfunction
 
   // MODEL STEP
+  // Inputs change on the falling edge only, so this block and the design see
+  // the same values at the rising edge, and the outputs read here are those
+  // of the cycle the edge ends.
   always @(posedge clk) begin
     int unsigned events[4];
+    bit setup_edge, access_edge;
     cycle++;
     if (cycle > CYCLE_LIMIT) $fatal(1, "cycle watchdog after %0d cycles", CYCLE_LIMIT);
     events[0] = rsp_slot_valid[0] + rsp_slot_valid[1];
     events[1] = ev_cmt;
     events[2] = ev_misp;
     events[3] = ev_stall;
-    count_before = count_now;
+    setup_edge = apb.psel && !apb.penable;
+    access_edge = apb.psel && apb.penable;
     if (!in_reset) begin
-      model.step(apb.psel && apb.penable && apb.pwrite, apb.paddr, apb.pwdata, events);
+      check(apb.pready === 1'b1, "pready low outside reset");
+      check(enable === model.enable, $sformatf("enable %b, expected %b", enable, model.enable));
+      check(theta === model.theta[12:0], $sformatf("theta %0d, expected %0d", theta, model.theta));
     end
-    count_now = model.count;
+    if (setup_edge) status_setup = status_word();
+    if (access_edge) status_access = status_word();
+    if (!in_reset) begin
+      model.step(access_edge && apb.pwrite, apb.paddr, apb.pwdata, events, setup_edge);
+    end
   end
 
   // EVENT SOURCE
@@ -251,31 +273,11 @@ module tb_pn_csr #(
     end
   end
 
-  // CONTROL OUTPUTS
-  always @(negedge clk) begin
-    if (!in_reset) begin
-      check(apb.pready === 1'b1, "pready low outside reset");
-      check(enable === model.enable, $sformatf("enable %b, expected %b", enable, model.enable));
-      check(theta === model.theta[12:0], $sformatf("theta %0d, expected %0d", theta, model.theta));
-    end
-  end
-
   // One transfer, checked against the model.
   task automatic access (logic [11:0] addr, bit write, logic [31:0] wdata = $urandom());
     logic [31:0] rdata, expected, alternate;
-    logic [31:0] status_setup, status_access;
-    int unsigned counts_setup[4], counts_access[4];
     bit slverr, timed_out;
     bit ok;
-    status_setup = status_word();
-    fork
-      begin
-        @(negedge clk);
-        counts_setup  = count_before;
-        counts_access = count_now;
-        status_access = status_word();
-      end
-    join_none
     drv.transfer(addr, write, wdata, rdata, slverr, timed_out);
     check(!timed_out, $sformatf("no pready for address %h", addr));
     check(slverr == !pn_csr_model::mapped(addr), $sformatf("pslverr %b for address %h", slverr, addr
@@ -283,8 +285,8 @@ module tb_pn_csr #(
     if (!write) begin
       if (addr >= 12'h010 && addr <= 12'h01C && addr[1:0] == 2'b00) begin
         // The count of the setup cycle may or may not be included.
-        expected = counts_access[(addr-12'h010)>>2];
-        alternate = counts_setup[(addr-12'h010)>>2];
+        expected = model.count_setup_after[(addr-12'h010)>>2];
+        alternate = model.count_setup_before[(addr-12'h010)>>2];
         ok = rdata === expected || rdata === alternate;
       end else if (addr == 12'h008) begin
         expected = status_setup;
