@@ -329,6 +329,9 @@ module tb_pn_csr #(
   endfunction
 
   initial begin
+    // Reset falls at time 0 so that a random start is reset before the
+    // first clock edge, when the synchronizer may start released.
+    rst_in_n = 1'b0;
     drv   = new(apb);
     model = new(H, LOG2N, RING_W, UQ_W);
     drv.idle();
