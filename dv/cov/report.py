@@ -13,6 +13,10 @@ parser.add_argument("--goal", type=float, default=90.0)
 parser.add_argument("--missed", default="build/cov/missed.txt")
 args = parser.parse_args()
 
+UNITS = ("bpu", "req", "wgt", "sum", "trk", "rcv", "trn", "csr", "rst")
+STAGE = re.compile(r"^(p\d|t\d|q|d)$")
+MEASURES = ("line", "branch", "toggle")
+
 
 def span_lines(text, first):
     lines = set()
@@ -23,29 +27,61 @@ def span_lines(text, first):
 
 
 # EXCLUSIONS
-exclusions = []
+# A range line is "file first-last reason", a toggle rule is
+# "toggle word,word,.. reason" and constant bits are
+# "const file net first-[last] reason".
+ranges_out = []
+toggle_rules = []
+constants = []
 with open(args.exclusions) as handle:
     for number, text in enumerate(handle, 1):
-        if not text.strip():
+        if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        if text.startswith("const "):
+            fields = text.split(None, 4)
+            match = re.fullmatch(r"(\d+)-(\d*)", fields[3]) if len(fields) == 5 else None
+            if not match:
+                sys.exit(f"{args.exclusions}:{number}: expected 'const file net first-[last] reason'")
+            last = int(match[2]) if match[2] else 1 << 30
+            constants.append([fields[1], fields[2], int(match[1]), last, fields[4].strip(), 0])
             continue
         fields = text.split(None, 2)
+        if len(fields) == 3 and fields[0] == "toggle":
+            words = set(fields[1].split(","))
+            if not all(re.fullmatch(r"[a-z]+", word) for word in words):
+                sys.exit(f"{args.exclusions}:{number}: toggle words must be lower-case letters")
+            toggle_rules.append([words, fields[2].strip(), set(), 0])
+            continue
         match = re.fullmatch(r"(\d+)-(\d+)", fields[1]) if len(fields) == 3 else None
         if not match:
-            sys.exit(f"{args.exclusions}:{number}: expected 'file first-last reason'")
-        exclusions.append([fields[0], int(match[1]), int(match[2]), fields[2].strip(), 0])
+            sys.exit(f"{args.exclusions}:{number}: expected 'file first-last reason' "
+                     "or 'toggle words reason'")
+        ranges_out.append([fields[0], int(match[1]), int(match[2]), fields[2].strip(), 0])
 
 
 def excluded(path, line):
-    for item in exclusions:
+    for item in ranges_out:
         if item[0] == path and item[1] <= line <= item[2]:
             item[4] += 1
             return True
     return False
 
 
+def name_words(net):
+    """Words of a net's own name, without scope, unit prefix, stage suffix or digits."""
+    words = net.split(".")[-1].split("_")
+    if words[0] == "pn":
+        words = words[1:]
+        if words and words[0] in UNITS:
+            words = words[1:]
+    return {re.sub(r"\d+$", "", word) for word in words if not STAGE.match(word)}
+
+
 # POINTS
 # One point per source position and kind, hit when any instance hit it.
+# Toggle points are kept per net, bit and direction.
 points = {}
+toggles = {}
 user = {}
 with open(args.merged) as handle:
     for text in handle:
@@ -62,9 +98,16 @@ with open(args.merged) as handle:
             where = f"{path}:{line}"
             user[where, name] = user.get((where, name), 0) + count
             continue
-        if kind not in ("v_line", "v_branch") or not re.fullmatch(r"rtl/[^/]+\.v", path):
+        if kind not in ("v_line", "v_branch", "v_toggle") or not re.fullmatch(r"rtl/[^/]+\.v", path):
             continue
         if excluded(path, line):
+            continue
+        if kind == "v_toggle":
+            point = re.fullmatch(r"(.+?)((?:\[\d+\])*):(0->1|1->0)", keys.get("o", ""))
+            if not point:
+                sys.exit(f"{args.merged}: unparsed toggle point {keys.get('o')!r}")
+            key = (path, point[1], point[2], point[3])
+            toggles[key] = toggles.get(key, 0) + count
             continue
         key = (path, line, keys.get("n", ""), kind, keys.get("o", ""))
         lines = span_lines(keys.get("S"), line)
@@ -74,27 +117,73 @@ with open(args.merged) as handle:
 # SOURCE LINES
 # A line is covered when every statement point that spans it was hit.
 line_hit = defaultdict(lambda: True)
-branch = defaultdict(lambda: [0, 0])
-missed_branch = defaultdict(list)
+score = {measure: defaultdict(lambda: [0, 0]) for measure in MEASURES}
+missed = {measure: defaultdict(list) for measure in MEASURES}
 for (path, line, _, kind, comment), (count, lines) in points.items():
     if kind == "v_line":
         for number in lines:
             line_hit[path, number] &= count > 0
     else:
-        branch[path][1] += 1
+        score["branch"][path][1] += 1
         if count:
-            branch[path][0] += 1
+            score["branch"][path][0] += 1
         else:
-            missed_branch[path].append(f"{line}({comment})")
+            missed["branch"][path].append(f"{line}({comment})")
 
-per_file = defaultdict(lambda: [0, 0])
-missed_lines = defaultdict(list)
 for (path, number), hit in line_hit.items():
-    per_file[path][1] += 1
+    score["line"][path][1] += 1
     if hit:
-        per_file[path][0] += 1
+        score["line"][path][0] += 1
     else:
-        missed_lines[path].append(number)
+        missed["line"][path].append(number)
+
+# TOGGLE
+# The width of a net is the widest seen in any build, that is its width at the
+# delivered size. Nets of one or two bits are flags and always count.
+width = defaultdict(int)
+for path, net, bits, _ in toggles:
+    indices = re.findall(r"\[(\d+)\]", bits)
+    width[path, net] = max(width[path, net], int(indices[-1]) + 1 if indices else 1)
+
+data_nets = set()
+for path, net in width:
+    if width[path, net] <= 2:
+        continue
+    words = name_words(net)
+    for rule in toggle_rules:
+        if words & rule[0]:
+            rule[2].add((path, net))
+            data_nets.add((path, net))
+            break
+
+
+
+def constant(path, net, bits):
+    indices = re.findall(r"\[(\d+)\]", bits)
+    bit = int(indices[-1]) if indices else 0
+    for item in constants:
+        if item[0] == path and item[1] == net and item[2] <= bit <= item[3]:
+            item[5] += 1
+            return True
+    return False
+
+
+net_missed = defaultdict(list)
+for (path, net, bits, direction), count in toggles.items():
+    if (path, net) in data_nets:
+        for rule in toggle_rules:
+            if (path, net) in rule[2]:
+                rule[3] += 1
+        continue
+    if constant(path, net, bits):
+        continue
+    score["toggle"][path][1] += 1
+    if count:
+        score["toggle"][path][0] += 1
+    else:
+        net_missed[path, net].append(f"{bits}{direction}")
+for (path, net), holes in sorted(net_missed.items()):
+    missed["toggle"][path].append(f"{net} {' '.join(sorted(holes))}")
 
 
 def ranges(numbers):
@@ -111,31 +200,52 @@ def percent(pair):
     return 100.0 * pair[0] / pair[1] if pair[1] else 100.0
 
 
+def cell(pair):
+    if not pair[1]:
+        return f"{'none':>13} {'':>6}"
+    return f"{pair[0]:>6}/{pair[1]:<6} {percent(pair):>6.1f}"
+
+
 # TABLE
-files = sorted(set(per_file) | set(branch) | set(glob.glob("rtl/*.v")))
-print(f"{'file':<22} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}")
-total_lines = [0, 0]
-total_branches = [0, 0]
+# Every measure of every unit must meet the goal; a unit without points of a
+# measure has nothing to meet.
+files = sorted(set(glob.glob("rtl/*.v")).union(*(score[m].keys() for m in MEASURES)))
+print(f"{'unit':<22} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}  {'toggles':>13} {'%':>6}")
+total = {measure: [0, 0] for measure in MEASURES}
+short = []
 for path in files:
-    lines, branches = per_file[path], branch[path]
-    for total, pair in ((total_lines, lines), (total_branches, branches)):
-        total[0] += pair[0]
-        total[1] += pair[1]
-    print(f"{path:<22} {lines[0]:>6}/{lines[1]:<6} {percent(lines):>6.1f}  "
-          f"{branches[0]:>6}/{branches[1]:<6} {percent(branches):>6.1f}")
-print(f"{'total':<22} {total_lines[0]:>6}/{total_lines[1]:<6} {percent(total_lines):>6.1f}  "
-      f"{total_branches[0]:>6}/{total_branches[1]:<6} {percent(total_branches):>6.1f}")
+    row = []
+    for measure in MEASURES:
+        pair = score[measure][path]
+        total[measure][0] += pair[0]
+        total[measure][1] += pair[1]
+        row.append(cell(pair))
+        if pair[1] and percent(pair) < args.goal:
+            short.append(f"{path} {measure} {percent(pair):.1f}%")
+    print(f"{path:<22} " + "  ".join(row))
+print(f"{'total':<22} " + "  ".join(cell(total[measure]) for measure in MEASURES))
 
 print("\nexclusions:")
-for path, first, last, reason, removed in exclusions:
+for path, first, last, reason, removed in ranges_out:
     print(f"  {path} {first}-{last}: {removed} points removed ({reason})")
+for words, reason, nets, removed in toggle_rules:
+    print(f"  toggle {','.join(sorted(words))}: {len(nets)} nets, {removed} points removed ({reason})")
+for path, net, first, last, reason, removed in constants:
+    bits = f"{first}-{last if last < 1 << 30 else ''}"
+    print(f"  const {path} {net} {bits}: {removed} points removed ({reason})")
 
 with open(args.missed, "w") as handle:
     for path in files:
-        if missed_lines[path] or missed_branch[path]:
-            handle.write(f"{path}\n  lines {ranges(missed_lines[path])}\n")
-            handle.write(f"  branches {' '.join(missed_branch[path])}\n")
-print(f"\nuncovered lines and branches: {args.missed}")
+        if any(missed[measure][path] for measure in MEASURES):
+            handle.write(f"{path}\n  lines {ranges(missed['line'][path])}\n")
+            handle.write(f"  branches {' '.join(missed['branch'][path])}\n")
+            handle.write("  toggles\n")
+            for text in missed["toggle"][path]:
+                handle.write(f"    {text}\n")
+    handle.write("\ndata nets left out of toggle coverage:\n")
+    for path, net in sorted(data_nets):
+        handle.write(f"  {path} {net} ({width[path, net]} bits)\n")
+print(f"\nuncovered lines, branches and toggles, and the data nets: {args.missed}")
 
 # COVER POINTS
 print("\nassertion cover properties:")
@@ -161,9 +271,14 @@ print("\ntestbench cover points:")
 for name in sorted(declared | set(hits)):
     print(f"  {'hit' if hits[name] else 'NOT HIT':<8} {hits[name]:>8}  {name}")
 
-# No points at all means the RTL was not measured.
-failed = (not total_lines[1] or not total_branches[1] or percent(total_lines) < args.goal or
-          percent(total_branches) < args.goal)
-print(f"\nline {percent(total_lines):.1f}%, branch {percent(total_branches):.1f}%, goal {args.goal:.0f}%: "
-      f"{'FAILED' if failed else 'met'}")
-sys.exit(1 if failed else 0)
+# No points of a measure at all means the RTL was not measured.
+for measure in MEASURES:
+    if not total[measure][1]:
+        short.append(f"no {measure} points")
+print()
+for text in short:
+    print(f"below goal: {text}")
+print(f"line {percent(total['line']):.1f}%, branch {percent(total['branch']):.1f}%, "
+      f"toggle {percent(total['toggle']):.1f}%, goal {args.goal:.0f}% in every unit: "
+      f"{'FAILED' if short else 'met'}")
+sys.exit(1 if short else 0)

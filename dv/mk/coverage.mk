@@ -8,16 +8,23 @@ COV_OPT ?= -O1
 # code. The generated code is built at -O1 because -Os takes a quarter hour on
 # it and -O0 runs the tests four times slower. Width warnings are waived
 # because they come only from integer arithmetic in the testbench classes and
-# checkers, and make lint holds the RTL to -Wall.
+# checkers, and make lint holds the RTL to -Wall. The control file takes the
+# points off the testbench files, so it must come before them. Toggles are
+# counted on nets of up to 64 bits only, because Verilator 5.052 miscounts the
+# bits above 31 of wider nets and reports toggles on bits that are constant.
 VERILATOR_COV = verilator --binary --timing --assert --timescale 1ns/1ps \
-  --coverage-line --coverage-user -fno-inline -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
-  --build-jobs $(COV_JOBS) -MAKEFLAGS OPT_FAST=$(COV_OPT) -o vtb
+  --coverage-line --coverage-toggle --coverage-max-width 64 --coverage-user -fno-inline \
+  -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \
+  --build-jobs $(COV_JOBS) -MAKEFLAGS OPT_FAST=$(COV_OPT) -o vtb dv/cov/coverage.vlt
 
 # BUILDS
-COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/sva/*.sv)
-COV_BUILDS := top top_small
+COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/sva/*.sv \
+  dv/unit/csr/*.sv dv/cov/coverage.vlt)
+COV_BUILDS := top top_small csr csr_small
 top_COV_ARGS := -f dv/tb/tb.f --top-module tb_top
 top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL))
+csr_COV_ARGS = +incdir+rtl $(CSR_FILES) --top-module tb_pn_csr
+csr_small_COV_ARGS = $(csr_COV_ARGS) $(addprefix -G,$(SMALL))
 
 $(COV)/obj_%/vtb: $(COV_SOURCES) dv/mk/coverage.mk
 	@mkdir -p $(@D)
@@ -35,17 +42,19 @@ COV_RUNS := \
   top:redirect_train_row:18 top:squash_after:19 top:uq_full:20 top:ctrl_midtraffic:21 \
   top:reset_midtraffic:22 top:apb_regs:23 top:one_block_loop:31 top:stale_events:32 \
   top_small:random_mix:26 top_small:random_recovery:27 top_small:ring_full_redirect:28 \
-  top_small:uq_full:29 top_small:dual_misp:30
+  top_small:uq_full:29 top_small:dual_misp:30 \
+  csr:csr:1 csr:csr_random_start:7 csr_small:csr:3
 
 cov_field = $(word $(2),$(subst :, ,$(1)))
 
-# random_start also starts every variable from a random value
+# A test named *random_start also starts every variable from a random value.
+# The register unit's testbench runs one test and ignores +TEST.
 define cov_run
 $(COV)/run/$(subst :,.,$(1)).dat: $(COV)/obj_$(call cov_field,$(1),1)/vtb
 	@mkdir -p $$(@D)
 	@rm -f $$@ $$(@:.dat=.failed)
 	@if $$< +TEST=$(call cov_field,$(1),2) +verilator+seed+$(call cov_field,$(1),3) \
-	  $(if $(filter random_start,$(call cov_field,$(1),2)),+verilator+rand+reset+2) \
+	  $(if $(filter %random_start,$(call cov_field,$(1),2)),+verilator+rand+reset+2) \
 	  +verilator+coverage+file+$$@ > $$(@:.dat=.log) 2>&1 && grep -q '^TEST PASSED' $$(@:.dat=.log); then \
 	  echo "PASS     $(1)"; else echo "FAIL     $(1)"; touch $$(@:.dat=.failed); fi
 endef
