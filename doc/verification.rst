@@ -236,66 +236,132 @@ Limits
 Coverage
 --------
 
-We measure line and branch coverage of ``rtl/*.v`` with Verilator, because
-the simulator counts none. ``make coverage`` builds the top-level testbench
-twice with ``--coverage-line --coverage-user``, at the default parameters and
-at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, runs every top-level test but
-``model_selftest`` on a fixed seed (27 runs at full size, ``random_mix`` on two
-seeds, and the five ``*_small`` tests), merges the results
-with ``verilator_coverage`` and writes an annotated copy of the sources to
-``build/cov/annotated``. ``dv/cov/report.py`` then prints a table per RTL file,
-the cover properties of the checkers and the testbench cover points, and
-writes the uncovered lines and branches to ``build/cov/missed.txt``. The target
-fails when the line or the branch figure is below 90 %, or when a run fails.
-It takes about eight minutes on four cores (``COV_JOBS``).
+We measure coverage of ``rtl/*.v`` with Verilator, because the simulator
+counts none. ``make coverage`` builds the top-level testbench and the register
+unit's testbench (``dv/unit/csr/tb_pn_csr.sv``), each at the default
+parameters and at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, with line, branch,
+toggle and user coverage. It runs every top-level test but ``model_selftest``
+on a fixed seed (27 runs at full size, ``random_mix`` on two seeds, and the
+five ``*_small`` tests) and the register unit's test three times (full size,
+full size from a random start, small size). It merges the results with
+``verilator_coverage`` and writes an annotated copy of the sources to
+``build/cov/annotated``. ``dv/cov/report.py`` then prints a table per RTL
+file, the exclusions with the points each removed, the cover properties of the
+checkers and the testbench cover points, and writes the uncovered points and
+the list of data nets to ``build/cov/missed.txt``.
 
-Verilator places its points in procedural code only:
+The target fails when any unit (RTL file) is below 90 % in any of the three
+measures, when a measure has no points at all, or when a run fails. It runs
+four Verilator builds and 35 runs (``COV_JOBS`` of them at a time). It used 25
+minutes of processor time.
+
+Measures
+~~~~~~~~
 
 * A line point covers the statements of one block or ``case`` item of an
   ``always`` process or a function. A source line counts as covered when every
   point spanning it was hit. Continuous assignments and instances carry no
-  points, so ``pn_bpu.v`` has none.
+  line points, so ``pn_bpu.v`` has none.
 * A branch point is one arm of an ``if`` (each ``else if`` included) or of a
-  ``?:`` that Verilator instruments.
+  ``?:`` that Verilator instruments. These sit in procedural code too.
+* A toggle point is one direction (0 to 1 or 1 to 0) of one bit of a net. It
+  reaches every net, including those driven by continuous assignments and the
+  wires between the units in ``pn_bpu.v``, so it is the measure of the
+  continuous logic. Only control nets count (below).
 * A point of a module with many instances (the lanes and the RAMs) counts as
-  hit when any instance hit it.
+  hit when any instance hit it, and the two sizes are merged the same way.
+
+Control nets
+~~~~~~~~~~~~
+
+A control net decides what the logic does: valids, readies, enables, kills,
+hits, selects, one-hot and per-entry masks, tags, pointers, counts, levels and
+states. A data net carries a value that is stored, moved or added without
+steering anything: addresses and table rows, weights, sums, history,
+checkpoints, APB and RAM data, and the event counters. Toggle coverage counts
+control nets only.
+
+The report applies this as a rule on net names. A net of three or more bits
+is a data net when a word of its own name is one of the words of a ``toggle``
+line in ``dv/cov/exclusions.txt``. The words are taken after the scope, the
+unit prefix (``pn_sum_`` and the like), the stage suffix (``_p1``, ``_t0``,
+``_q``, ``_d``) and trailing digits are dropped, so ``pn_trk_cmt_row_t1`` is a
+data net (``row``) and ``pn_sum_live_p1`` is a control net. Nets of one or two
+bits are flags and always count. The width is the widest seen in any build,
+which is the width at the delivered size.
+
+Toggles are taken on nets of up to 64 bits only (``--coverage-max-width
+64``), because Verilator 5.052 miscounts the bits above 31 of a wider net: it
+reports toggles on a bit that is tied to zero. The nets this leaves out at the
+delivered size are the weight rows, SR and R with their candidates and terms,
+the checkpoint words, the RAM arrays, and the op entry and op columns of the
+training unit. At the small size most of them are narrower and are measured.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/cov/exclusions.txt`` holds three kinds of lines, each with its reason,
+and the report prints how many points each removed:
+
+* a line range (file, first-last line): the ``PN_ASAP7`` branches of the two
+  RAM wrappers, which simulation never builds, so they hold no points;
+* a ``toggle`` rule: the words that name data nets, one line per kind of data;
+* a ``const`` line (file, net, bits): bits of a control net that the design
+  ties to a constant, so no stimulus can toggle them. These are the upper bits
+  of the two allocation and commit counts in ``pn_trk`` (0 to 2 held at
+  pointer width) and one bit of slot b's checkpoint in ``pn_sum``.
+
+Holes in control nets are closed by tests, never by exclusion.
+
+Notes on Verilator
+~~~~~~~~~~~~~~~~~~
 
 The testbench builds in Verilator with width warnings only, and these are
 waived because they come from integer arithmetic in the classes and checkers.
-Verilator draws other random numbers than the simulator, so a seed gives
+A control file (``dv/cov/coverage.vlt``) takes the points off the testbench,
+its interfaces and the checkers, so that every toggle point lies on a design
+net. Verilator draws other random numbers than the simulator, so a seed gives
 another run there. Note that Verilator stops at the first ``$error``.
 
-``dv/cov/exclusions.txt`` lists every excluded range as file, first-last line
-and reason. The only exclusions are the ``PN_ASAP7`` branches of the two RAM
-wrappers, which simulation never builds, so they hold no points.
+The register unit's testbench drives the APB bus at the falling edge and
+samples the slave's outputs through a clocking block, so that it gives the
+same result in both simulators. Its model snapshots the counters inside the
+model's step function, because in Verilator 5.052 a plain copy of a class
+member, written after the method call that updated it in the same ``always``
+block, took the value from before the call.
 
-Results of ``make coverage``, as source lines and branch points hit of those
-that Verilator instruments:
+Results
+~~~~~~~
 
-=====================  ================  ================
-file                   lines             branches
-=====================  ================  ================
-``rtl/pn_bpu.v``       none              none
-``rtl/pn_csr.v``       15/15 (100 %)     20/20 (100 %)
-``rtl/pn_ram_1r1w.v``  1/1 (100 %)       4/4 (100 %)
-``rtl/pn_ram_sp.v``    1/1 (100 %)       4/4 (100 %)
-``rtl/pn_rcv.v``       1/1 (100 %)       8/8 (100 %)
-``rtl/pn_req.v``       9/9 (100 %)       12/12 (100 %)
-``rtl/pn_rst_sync.v``  1/1 (100 %)       2/2 (100 %)
-``rtl/pn_sum.v``       22/22 (100 %)     6/6 (100 %)
-``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)
-``rtl/pn_trn.v``       10/10 (100 %)     30/30 (100 %)
-``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)
-``rtl/pn_wgt_lane.v``  177/177 (100 %)   80/80 (100 %)
-total                  271/271 (100 %)   212/212 (100 %)
-=====================  ================  ================
+Results of ``make coverage``, as source lines, branch points and control-net
+toggle points hit, after the exclusions:
 
-Every testbench cover point and every cover property of the checkers was hit,
-except ``c_back_to_back`` of ``pn_csr_chk``, because no top-level test starts
-an APB transfer in the cycle after the previous one ends.
+=====================  ================  ================  ==================
+unit                   lines             branches          toggles
+=====================  ================  ================  ==================
+``rtl/pn_bpu.v``       none              none              1194/1194 (100 %)
+``rtl/pn_csr.v``       15/15 (100 %)     20/20 (100 %)     180/180 (100 %)
+``rtl/pn_ram_1r1w.v``  1/1 (100 %)       4/4 (100 %)       6/6 (100 %)
+``rtl/pn_ram_sp.v``    1/1 (100 %)       4/4 (100 %)       38/38 (100 %)
+``rtl/pn_rcv.v``       1/1 (100 %)       8/8 (100 %)       1588/1588 (100 %)
+``rtl/pn_req.v``       9/9 (100 %)       12/12 (100 %)     104/104 (100 %)
+``rtl/pn_rst_sync.v``  1/1 (100 %)       2/2 (100 %)       10/10 (100 %)
+``rtl/pn_sum.v``       22/22 (100 %)     6/6 (100 %)       1108/1108 (100 %)
+``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)     1390/1390 (100 %)
+``rtl/pn_trn.v``       10/10 (100 %)     30/30 (100 %)     4752/4788 (99.2 %)
+``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)       1100/1100 (100 %)
+``rtl/pn_wgt_lane.v``  177/177 (100 %)   80/80 (100 %)     1799/1986 (90.6 %)
+total                  271/271 (100 %)   212/212 (100 %)   13269/13492 (98.3 %)
+=====================  ================  ================  ==================
 
-The unit testbenches are not part of the run, because the top-level tests
-already reach every point.
+The data rules removed 17,872 toggle points on 469 nets, and the constant bits
+22 points. Every testbench cover point and every cover property of the
+checkers was hit. ``c_back_to_back`` of ``pn_csr_chk`` is hit only by the
+register unit's testbench, because no top-level test starts an APB transfer
+in the cycle after the previous one ends. The holes left are in ``pn_trn``
+(bit 4 of ``pn_trn_pending_q`` in 15 of the 32 lanes, and bits 3 to 5 of
+``pn_trn_need_t0``) and in ``pn_wgt_lane`` (``count_q``, ``merged``,
+``new_count``, ``pending_q`` and one bit of ``upper``).
 
 Formal
 ------
