@@ -287,8 +287,7 @@ line in ``dv/cov/exclusions.txt``. The words are taken after the scope, the
 unit prefix (``pn_sum_`` and the like), the stage suffix (``_p1``, ``_t0``,
 ``_q``, ``_d``) and trailing digits are dropped, so ``pn_trk_cmt_row_t1`` is a
 data net (``row``) and ``pn_sum_live_p1`` is a control net. Nets of one or two
-bits are flags and always count. The width is the widest seen in any build,
-which is the width at the delivered size.
+bits are flags and always count. The width is the widest seen in any build.
 
 Toggles are taken on nets of up to 64 bits only (``--coverage-max-width
 64``), because Verilator 5.052 miscounts the bits above 31 of a wider net: it

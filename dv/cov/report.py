@@ -138,8 +138,8 @@ for (path, number), hit in line_hit.items():
         missed["line"][path].append(number)
 
 # TOGGLE
-# The width of a net is the widest seen in any build, that is its width at the
-# delivered size. Nets of one or two bits are flags and always count.
+# The width of a net is the widest seen in any build. Nets of one or two bits
+# are flags and always count.
 width = defaultdict(int)
 for path, net, bits, _ in toggles:
     indices = re.findall(r"\[(\d+)\]", bits)
