@@ -1,6 +1,24 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [DEFINE..]
+# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-define NAME[=VALUE]]..
+#   [-parameter NAME=VALUE].. [-keep MODULE].. [-reference] [DEFINE..]
 lassign $argv top file_list sdc out_dir
-set defines [lrange $argv 4 end]
+set defines {}
+set parameters {}
+set kept {}
+set reference 0
+set words [lrange $argv 4 end]
+while {[llength $words] > 0} {
+  set words [lassign $words option]
+  switch -- $option {
+    -define    { set words [lassign $words value]; lappend defines $value }
+    -parameter { set words [lassign $words value]; lappend parameters $value }
+    -keep      { set words [lassign $words value]; lappend kept $value }
+    -reference { set reference 1 }
+    default {
+      if {[string match -* $option]} { error "synth.tcl: unknown option $option" }
+      lappend defines $option
+    }
+  }
+}
 
 # LIBRARIES
 # Slow corner RVT cells first, for the time unit; macros last.
@@ -35,7 +53,13 @@ close $handle
 set read_args [list -top $top]
 foreach dir $includes { lappend read_args -include $dir }
 foreach define $defines { lappend read_args -define $define }
+foreach parameter $parameters { lappend read_args -parameter $parameter }
 read_rtl {*}$read_args {*}$files
+
+# Modules kept with the ports of their text, for the gate-level monitors.
+if {[llength $kept] > 0} {
+  set_keep_hierarchy -in_place {*}$kept
+}
 
 # BUILD
 set_thread_count 2
@@ -49,6 +73,9 @@ synthesize -stages $out_dir/stages
 
 # RESULTS
 write_verilog $out_dir/$top.v
+if {$reference} {
+  write_reference -findings $out_dir/reference.findings $out_dir/reference.v
+}
 report_design_area > $out_dir/area.rpt
 report_cell_usage > $out_dir/cells.rpt
 report_cell_usage -flat >> $out_dir/cells.rpt

@@ -1,0 +1,67 @@
+#!/usr/bin/env bash
+# tools/eqcheck_netlist.sh SYNTH_DIR NETLIST TOP WORK_DIR [BUDGET_S]
+# Proves NETLIST equal to the reference that synth.tcl -reference wrote into
+# SYNTH_DIR, with its stages as hints. eqcheck refuses inputs in its working
+# folder and paths through links, so the inputs are copied one folder below.
+set -euo pipefail
+
+synth_dir=$1
+netlist=$2
+top=$3
+work_dir=$4
+budget=${5:-1800}
+
+rm -rf "$work_dir"
+mkdir -p "$work_dir/in/lib"
+work_dir=$(realpath "$work_dir")
+
+cp "$synth_dir/reference.v" "$synth_dir/reference.v.boxes" "$work_dir/in/"
+cp "$netlist" "$work_dir/in/netlist.v"
+cp -r "$synth_dir/stages" "$work_dir/in/stages"
+
+# The cells that synthesis and layout may use, plain, with the macros.
+lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
+libs=()
+for group in AO INVBUF OA SEQ SIMPLE; do
+  for lib in "$lib_dir"/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*; do
+    name=$(basename "${lib%.gz}")
+    if [[ $lib == *.gz ]]; then
+      gunzip -c "$lib" > "$work_dir/in/lib/$name"
+    else
+      cp "$lib" "$work_dir/in/lib/$name"
+    fi
+    libs+=("'in/lib/$name'")
+  done
+done
+for macro in fakeram_512x8 fakeregfile_32x46; do
+  cp "$lib_dir/$macro.lib" "$work_dir/in/lib/"
+  libs+=("'in/lib/$macro.lib'")
+done
+
+cat > "$work_dir/job.yaml" <<JOB
+input_paths:
+  - ['in/reference.v', 'in/reference.v.boxes']
+  - ['in/netlist.v', 'in/reference.v.boxes']
+verilog_design1_top: '$top'
+verilog_design2_top: '$top'
+liberty_files: [$(IFS=,; echo "${libs[*]}")]
+mode: replace
+golden_x: free
+coarse_cells: true
+clock: ['clk']
+hints: ['in/stages']
+report_json: 'report.json'
+log_file: 'eqcheck.log'
+budget_wall_s: $budget
+JOB
+
+cd "$work_dir"
+status=0
+eqcheck --config job.yaml || status=$?
+case $status in
+  0) echo "equivalence: proved ($netlist)" ;;
+  1) echo "equivalence: NOT EQUIVALENT ($netlist)" ;;
+  2) echo "equivalence: no answer ($netlist)" ;;
+  *) echo "equivalence: eqcheck could not run, exit $status ($netlist)" ;;
+esac
+exit $status
