@@ -11,7 +11,7 @@ TEST_TIMEOUT ?= 600
 TESTS :=
 -include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: ci lint test elab synth formal mutants clean FORCE
+.PHONY: ci lint test elab synth pnr formal mutants clean FORCE
 
 # The steps run one after another, each with every job slot, and a failing
 # step does not stop the later ones.
@@ -63,6 +63,76 @@ elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
 synth: | build/synth
 	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
+
+# LAYOUT
+# The laid-out configuration has every unit and both macro types, with eight
+# banks in place of 32 so that the layout stays near 100,000 cells. Sub-bank
+# depth, ring, update queue and lane are as delivered, so the P1 sum, ring
+# restore and lane op paths keep their full logic depth. pn_wgt, pn_sum and
+# pn_trn keep their hierarchy for the testbench's bound monitors.
+PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4
+PNR_KEEP := pn_wgt pn_sum pn_trn
+PNR_DIR := build/pnr
+PNR_WORK := $(abspath $(PNR_DIR)/flow)
+PNR_RESULTS := $(PNR_WORK)/results/asap7/pn_bpu/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/pn_bpu/base
+PNR_LOGS := $(PNR_WORK)/logs/asap7/pn_bpu/base
+PNR_STEPS := pnr_synth pnr_layout pnr_report pnr_equiv pnr_gates
+PNR_GATE_TESTS := random_mix:2 reset_midtraffic:22
+
+pnr: | $(PNR_DIR)
+	@rm -f $(PNR_DIR)/times.txt; status=0; \
+	for step in $(PNR_STEPS); do \
+	  start=$$(date +%s); \
+	  $(MAKE) --no-print-directory $$step || { echo "pnr step failed: $$step"; status=1; }; \
+	  echo "$$step $$(( $$(date +%s) - start )) s" >> $(PNR_DIR)/times.txt; \
+	done; \
+	cat $(PNR_DIR)/times.txt; \
+	exit $$status
+
+pnr_synth: | $(PNR_DIR)
+	rm -rf $(PNR_DIR)/synth && mkdir -p $(PNR_DIR)/synth
+	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc $(PNR_DIR)/synth -define PN_ASAP7 \
+	  $(addprefix -parameter ,$(PNR_PARAMS)) $(addprefix -keep ,$(PNR_KEEP)) -reference \
+	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
+	@tail -12 $(PNR_DIR)/synth/synth.log
+
+pnr_layout: | $(PNR_DIR)
+	rm -rf $(PNR_WORK)
+	$(PNR_FLOW) DESIGN_CONFIG=$(abspath syn/config.mk) WORK_HOME=$(PNR_WORK) \
+	  SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR)/synth/pn_bpu.v) finish \
+	  > $(PNR_DIR)/layout.log 2>&1 || { tail -30 $(PNR_DIR)/layout.log; exit 1; }
+
+pnr_report: | $(PNR_DIR)
+	python3 syn/pnr_report.py --check $(PNR_REPORTS) $(PNR_LOGS) | tee $(PNR_DIR)/report.txt; \
+	  exit $${PIPESTATUS[0]}
+
+pnr_equiv: | $(PNR_DIR)
+	$(EQCHECK_NETLIST) $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v pn_bpu $(PNR_DIR)/equiv \
+	  > $(PNR_DIR)/equiv.log 2>&1; status=$$?; tail -1 $(PNR_DIR)/equiv.log; exit $$status
+
+# Gate-level runs of the laid-out configuration's netlist, from unknown
+# register and RAM contents, with the macro models and a check that the
+# control outputs are known after reset. Shells give the kept modules the
+# parameters that the testbench and its monitors read.
+pnr_gates: | $(PNR_DIR)
+	rm -rf $(PNR_DIR)/gates && mkdir -p $(PNR_DIR)/gates
+	python3 dv/gl/shells.py $(PNR_DIR)/synth/pn_bpu.v $(PNR_DIR)/gates/netlist.v \
+	  $(PNR_DIR)/gates/shells.v $(addprefix --module ,pn_bpu $(PNR_KEEP)) \
+	  $(addprefix --param ,$(PNR_PARAMS))
+	@status=0; \
+	for run in $(PNR_GATE_TESTS); do \
+	  test=$${run%:*}; seed=$${run#*:}; log=$(PNR_DIR)/gates/$$test.log; \
+	  $(SIM_GATES) $(call SIM_SEED_ARG,$$seed) $(MODELS) $(PNR_DIR)/gates/shells.v \
+	    $(PNR_DIR)/gates/netlist.v -f dv/gl/tb_gates.f dv/gl/pn_bpu_known_chk.sv \
+	    --top tb_top $(addprefix -G,$(PNR_PARAMS)) +TEST=$$test > $$log 2>&1; rc=$$?; \
+	  if [ $$rc -eq 0 ] && grep -q '^TEST PASSED:' $$log && grep -q '^known outputs:' $$log; then \
+	    echo "PASS     $$test (gates) $$(grep '^known outputs:' $$log)"; \
+	  else \
+	    echo "FAIL     $$test (gates), see $$log"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
 
 # TESTS
 # A test passes when its command exits 0 and its log holds a line starting
@@ -141,7 +211,7 @@ mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
 	echo "$$killed killed, $$equivalent proved equivalent, $$waived waived, $$other not killed"; \
 	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
-build/lint build/elab build/synth build/test build/formal build/mutants:
+build/lint build/elab build/synth build/pnr build/test build/formal build/mutants:
 	@mkdir -p $@
 
 clean:

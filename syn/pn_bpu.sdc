@@ -17,6 +17,11 @@ set_output_delay -min 0 -clock clk [all_outputs]
 
 # RESET
 # The raw reset only reaches the synchronizer's asynchronous clears, and its
-# release is re-timed by the two flops, so it is not timed from the port. The
-# synchronized reset keeps its recovery and removal checks.
+# release is re-timed by the two flops, so it is not timed from the port.
 set_false_path -from [get_ports rst_n]
+
+# The synchronized reset is one net from the synchronizer to every clear pin,
+# and it stays unbuffered until placement builds its tree. Its recovery and
+# removal checks are therefore cut here, and the layout lifts this exception
+# before clock tree synthesis, so that they are timed from then on.
+set_false_path -to [all_registers -async_pins]

@@ -1,0 +1,3 @@
+# Placement has buffered the synchronized reset, so its clear pins are timed
+# from clock tree synthesis on.
+unset_path_exceptions -to [all_registers -async_pins]
