@@ -5,7 +5,9 @@ Reads the sign-off report written by pnr_signoff.tcl, the router's DRC report
 and the router's log, whose last violation count must agree with the report.
 Any missing file or section, or a line it cannot read, is an error.
 With --check it also fails unless the layout passes: every net routed, no
-DRC violation, and no negative setup or hold slack at any corner.
+DRC violation, no negative setup or hold slack at any corner, and clock and
+clear pins reached through buffers and inverters alone from the clock port,
+and from the reset synchronizer, the reset port or tie cells.
 """
 
 import argparse
@@ -105,6 +107,29 @@ def router_count(path):
     return counts[-1]
 
 
+def control_sources(lines, path):
+    clocks = {}
+    clears = {}
+    for number, line in lines:
+        if not line.strip():
+            continue
+        match = re.match(r"^(clock|clear) pins from (.+) (\d+)$", line)
+        if not match:
+            raise ReportError(f"{path}:{number}: cannot read '{line}'")
+        target = clocks if match.group(1) == "clock" else clears
+        target[match.group(2)] = int(match.group(3))
+    if not clocks or not clears:
+        raise ReportError(f"{path}: section 'controls' lacks clock or clear pins")
+    return clocks, clears
+
+
+def bad_controls(clocks, clears):
+    bad = [f"clock pins from {source}" for source in clocks if source != "port clk"]
+    bad += [f"clear pins from {source}" for source in clears
+            if not (source == "port rst_n" or source.startswith(("u_rst_sync.", "tie ")))]
+    return bad
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("reports", type=Path, help="the layout's reports folder")
@@ -125,6 +150,7 @@ def main():
         for key in ("signal nets", "routed nets"):
             if key not in nets:
                 raise ReportError(f"{signoff}: no '{key}' in section 'nets'")
+        clocks, clears = control_sources(section(parts, "controls", signoff), signoff)
         slack = {}
         for corner in args.corners:
             for check in ("setup", "hold"):
@@ -148,6 +174,10 @@ def main():
     for name in unrouted:
         print(f"  unrouted {name}")
     print(f"router DRC          {drc}")
+    for source, count in clocks.items():
+        print(f"clock pins          {count} from {source}")
+    for source, count in clears.items():
+        print(f"clear pins          {count} from {source}")
     for name, value in slack.items():
         print(f"worst {name:<12} {value:.2f} ps")
 
@@ -158,6 +188,7 @@ def main():
         if drc:
             failures.append("router DRC violations")
         failures += [f"negative {name} slack" for name, value in slack.items() if value < 0]
+        failures += bad_controls(clocks, clears)
         if failures:
             print("layout fails: " + ", ".join(failures))
             return 1

@@ -10,6 +10,42 @@ proc physical_only {master} {
   return 1
 }
 
+# The first cell before a pin that is no buffer or inverter, or the port.
+proc control_source {iterm} {
+  set net [$iterm getNet]
+  while {$net ne "NULL"} {
+    foreach bterm [$net getBTerms] {
+      if {[$bterm getIoType] eq "INPUT"} {
+        return "port [$bterm getName]"
+      }
+    }
+    set driver ""
+    foreach pin [$net getITerms] {
+      if {[$pin isOutputSignal]} {
+        set driver $pin
+      }
+    }
+    if {$driver eq ""} {
+      return "undriven net [$net getName]"
+    }
+    set inst [$driver getInst]
+    set master [[$inst getMaster] getName]
+    if {[string match TIE* $master]} {
+      return "tie $master"
+    }
+    if {![regexp {^(BUF|INV|CKINV|HB)} $master]} {
+      return "[$inst getName]/[[$driver getMTerm] getName]"
+    }
+    set net "NULL"
+    foreach pin [$inst getITerms] {
+      if {[$pin isInputSignal]} {
+        set net [$pin getNet]
+      }
+    }
+  }
+  return "unconnected"
+}
+
 # CELLS AND AREA
 set cells 0
 set macros 0
@@ -46,6 +82,27 @@ foreach net [$block getNets] {
   }
 }
 
+# CLOCK AND CLEAR PINS
+# Equivalence is proved without looking for glitches on clocks and clears, so
+# every clock pin must reach the clock port and every clear pin the reset
+# synchronizer, the reset port or a tie cell through buffers and inverters alone.
+set clock_sources [dict create]
+set clear_sources [dict create]
+foreach inst [$block getInsts] {
+  foreach iterm [$inst getITerms] {
+    set pin [[$iterm getMTerm] getName]
+    if {$pin in {CLK clk rclk wclk}} {
+      dict incr clock_sources [control_source $iterm]
+    } elseif {$pin in {RESETN SETN}} {
+      set source [control_source $iterm]
+      if {$source eq "port rst_n" && ![string match u_rst_sync.* [$inst getName]]} {
+        set source "port rst_n outside the synchronizer"
+      }
+      dict incr clear_sources $source
+    }
+  }
+}
+
 set handle [open $report_file w]
 puts $handle "== area"
 puts $handle "standard cells $cells"
@@ -59,6 +116,13 @@ puts $handle "signal nets $signal_nets"
 puts $handle "routed nets $routed_nets"
 foreach name [lrange $open_nets 0 49] {
   puts $handle "unrouted $name"
+}
+puts $handle "== controls"
+dict for {source count} $clock_sources {
+  puts $handle "clock pins from $source $count"
+}
+dict for {source count} $clear_sources {
+  puts $handle "clear pins from $source $count"
 }
 close $handle
 
