@@ -95,7 +95,7 @@ pnr_synth: | $(PNR_DIR)
 	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc $(PNR_DIR)/synth -define PN_ASAP7 \
 	  $(addprefix -parameter ,$(PNR_PARAMS)) $(addprefix -keep ,$(PNR_KEEP)) -reference \
 	  > $(PNR_DIR)/synth/synth.log 2>&1 || { tail -20 $(PNR_DIR)/synth/synth.log; exit 1; }
-	@tail -12 $(PNR_DIR)/synth/synth.log
+	@grep -h '^cells \|^registers \|^area \|FLOW-040\]' $(PNR_DIR)/synth/synth.log
 
 pnr_layout: | $(PNR_DIR)
 	rm -rf $(PNR_WORK)
