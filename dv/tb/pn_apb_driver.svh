@@ -6,20 +6,34 @@ class pn_apb_op;
   bit [31:0] rdata;
   bit        slverr;
   longint    access_cycle;
+
+  static function pn_apb_op make(bit write, bit [11:0] addr, bit [31:0] data = 0);
+    pn_apb_op op = new();
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    return op;
+  endfunction
 endclass
 
+// Queued transfers start in the cycle after the previous access phase unless
+// a gap is drawn (p_gap), so a queue of several gives back-to-back transfers
 class pn_apb_driver;
   pn_apb_op q[$];
   pn_apb_op cur;
   int       phase;                      // 0 idle, 1 setup, 2 access
   int       p_gap = 0;
 
-  function void add(bit write, bit [11:0] addr, bit [31:0] data = 0);
-    pn_apb_op op = new();
-    op.write = write;
-    op.addr = addr;
-    op.data = data;
+  // BACKGROUND TRAFFIC
+  int       p_background_pm = 0;        // per idle cycle, starts a burst of 1 to 4 transfers
+  int       p_background_write = 10;    // percent of background transfers that clear a counter
+  int       n_back_to_back;
+  int       n_background;
+
+  function pn_apb_op add(bit write, bit [11:0] addr, bit [31:0] data = 0);
+    pn_apb_op op = pn_apb_op::make(write, addr, data);
     q.push_back(op);
+    return op;
   endfunction
 
   function bit idle();
@@ -32,10 +46,27 @@ class pn_apb_driver;
     q.delete();
   endfunction
 
+  // Mostly counter and STATUS reads, some counter clears and a few bad addresses
+  function void background_burst();
+    int n = $urandom_range(1, 4);
+    repeat (n) begin
+      int pick = $urandom_range(0, 99);
+      bit [11:0] a = 12'(4 * $urandom_range(0, 7));
+      if (pick < 3) a = 12'h020 + 12'($urandom_range(0, 15));
+      if ($urandom_range(0, 99) < p_background_write) void'(add(1, REG_NPRED + 12'(4 * $urandom_range(0, 3)), $urandom));
+      else void'(add(0, a));
+      n_background++;
+    end
+  endfunction
+
   function void plan(longint c, ref pn_drive_t d);
+    bit back_to_back = phase == 0 && cur != null && cur.access_cycle == c - 1;
+    if (phase == 0 && q.size() == 0 && p_background_pm > 0 && $urandom_range(0, 999) < p_background_pm)
+      background_burst();
     if (phase == 0 && q.size() > 0 && $urandom_range(0, 99) >= p_gap) begin
       cur = q.pop_front();
       phase = 1;
+      if (back_to_back) n_back_to_back++;
     end else if (phase == 1) phase = 2;
     d.psel = phase != 0;
     d.penable = phase == 2;

@@ -118,6 +118,17 @@ class pn_env;
     n_misp_commits += model.misp_commits_now;
   endfunction
 
+  // Starts a measured window
+  function void clear_stats();
+    n_cycles = 0;
+    n_offered_not_ready = 0;
+    n_retire_stall = 0;
+    n_answered = 0;
+    n_commits = 0;
+    n_misp_commits = 0;
+    backend.commit_latency.delete();
+  endfunction
+
   // No mispredictions of its own, squash-afters, flushes or commit stalls
   function void no_random_events();
     backend.p_misp = 0;
@@ -228,16 +239,20 @@ class pn_env;
   endtask
 
   task apb_write(bit [11:0] addr, bit [31:0] data);
-    apb.add(1, addr, data);
-    while (!apb.idle()) step();
+    pn_apb_op op = apb.add(1, addr, data);
+    while (!op.done) step();
   endtask
 
   task apb_read(bit [11:0] addr, output bit [31:0] data);
-    pn_apb_op op;
-    apb.add(0, addr);
-    op = apb.q[$];
+    pn_apb_op op = apb.add(0, addr);
     while (!op.done) step();
     data = op.rdata;
+  endtask
+
+  // Queued together, so they run back to back
+  task apb_burst(pn_apb_op ops[$]);
+    foreach (ops[k]) apb.q.push_back(ops[k]);
+    while (!ops[$].done) step();
   endtask
 
   // Stop fetch and random events, resolve and retire every live branch, and
@@ -245,6 +260,7 @@ class pn_env;
   task drain(int limit = 20000);
     int n = 0;
     fetch.stop = 1;
+    apb.p_background_pm = 0;
     backend.sqa_on = 0;
     backend.flush_on = 0;
     backend.resolve_on = 1;
@@ -265,9 +281,10 @@ class pn_env;
   endtask
 
   task read_all_registers();
-    bit [31:0] v;
+    pn_apb_op ops[$];
     bit [11:0] regs[8] = '{REG_CTRL, REG_THETA, REG_STATUS, REG_CONFIG, REG_NPRED, REG_NCMT, REG_NMISP, REG_NSTALL};
-    foreach (regs[k]) apb_read(regs[k], v);
+    foreach (regs[k]) ops.push_back(pn_apb_op::make(0, regs[k]));
+    apb_burst(ops);
   endtask
 
   task finish();

@@ -61,9 +61,18 @@ class pn_model;
 
   // UPDATE QUEUE
   pn_update        uq_arr[];
-  longint          pushed;
+  pn_update        staged_q[$];         // trained commits before the end of their T1
+  longint          pushed;              // updates in the queue since reset
+  longint          trained;             // updates pushed or staged since reset
   longint          oldest_seq;
   longint          last_uq_change;
+
+  // COMMIT READY
+  bit              cmt_ready_prev;
+  int              cmt_ready_slack = 1;
+  longint          freed_at[longint];   // free cycle by update number, recent ones only
+  int              ncmt_at[longint];    // commits accepted in a cycle, recent cycles only
+  longint          trained_end[longint]; // trained at the end of a cycle, recent cycles only
 
   // REGISTERS
   bit              enable;
@@ -71,6 +80,7 @@ class pn_model;
   bit [31:0]       counter[4];          // NPRED, NCMT, NMISP, NSTALL
   longint          counter_event[4];
   bit              counter_cleared[4];
+  longint          counter_cleared_at[4];
   int              nmisp_carry;
   int              nmisp_pending_prev;
   int              misp_commits_now;
@@ -121,6 +131,7 @@ class pn_model;
   int              obs_checks_r;
   bit              check_sr_obs = 1;
   bit              check_r_obs = 1;
+  bit              apb_done_prev;
 
   function new(pn_cfg cfg, pn_scoreboard sb);
     this.cfg = cfg;
@@ -146,8 +157,14 @@ class pn_model;
     head_tag = 0;
     next_tag = 0;
     foreach (uq_arr[q]) uq_arr[q] = null;
+    staged_q.delete();
     pushed = 0;
+    trained = 0;
     oldest_seq = 0;
+    cmt_ready_prev = 0;
+    freed_at.delete();
+    ncmt_at.delete();
+    trained_end.delete();
     enable = 1;
     theta = cfg.theta_reset;
     foreach (counter[k]) counter[k] = 0;
@@ -155,6 +172,7 @@ class pn_model;
     nmisp_carry = 0;
     nmisp_pending_prev = 0;
     foreach (counter_cleared[k]) counter_cleared[k] = 0;
+    foreach (counter_cleared_at[k]) counter_cleared_at[k] = -10;
     pend = null;
     exp_cur = '{default: 0};
     exp_next = '{default: 0};
@@ -169,6 +187,7 @@ class pn_model;
     corrected_watch = -1;
     last_update = null;
     last_redirect = 0;
+    apb_done_prev = 0;
   endfunction
 
   // ALGORITHM
@@ -204,8 +223,9 @@ class pn_model;
     return int'(seq & longint'(cfg.uq - 1));
   endfunction
 
+  // Entries taken or claimed by a trained commit, oldest unfreed first
   function int update_level();
-    return int'(pushed - oldest_seq);
+    return int'(trained - oldest_seq);
   endfunction
 
   // CYCLE
@@ -247,6 +267,8 @@ class pn_model;
     // Interface specification, Reset: one wait state in the first cycle out of reset
     sb.check(s.pready == (c != sweep_first), "pn_apb_pready wrong outside reset");
     if (s.psel && s.penable && c == sweep_first) sb.hit("apb_first_cycle_after_reset");
+    if (s.psel && !s.penable && apb_done_prev) sb.hit("apb_back_to_back");
+    apb_done_prev = s.psel && s.penable && s.pready;
     if (s.psel && s.penable && s.pready) begin
       if (c == ready_from) sb.hit("apb_first_cycle_after_sweep");
       apb_access(s);
@@ -270,9 +292,13 @@ class pn_model;
       if (need <= cfg.ring)
         sb.check(s.req_ready, "pn_req_ready_p0 low with room in the ring",
                  $sformatf("live=%0d p1=%0d", ring_q.size(), pend != null));
-      if (update_level() == 0 && c - last_commit_cycle > 3 && c - last_uq_change > 3)
-        sb.check(s.cmt_ready, "pn_cmt_ready low with the update queue empty",
-                 $sformatf("first cycle after the sweep %0d", ready_from));
+      if (c > ready_from && !s.cmt_ready) begin
+        if (room_certain(c, cmt_ready_slack))
+          sb.fail("pn_cmt_ready low although two more commits cannot overflow the update queue",
+                  $sformatf("level %0d, %0d updates staged", update_level(), staged_q.size()));
+        else if (room_certain(c, 0)) sb.hit("cmt_ready_low_within_slack");
+        else sb.hit("cmt_ready_low_without_room");
+      end
       if (c == ready_from) begin
         sb.check(s.req_ready, "pn_req_ready_p0 low in the cycle after the sweep");
         if (s.req_valid) sb.hit("request_first_after_sweep");
@@ -378,6 +404,13 @@ class pn_model;
     if (ncmt > 0) last_commit_cycle = c;
 
     apply_reports(s, c);
+    if (cmt_ready_prev) check_ready_room(c);
+    install_updates(c);
+    cmt_ready_prev = !sweeping && s.cmt_ready;
+    ncmt_at[c] = ncmt;
+    trained_end[c] = trained;
+    if (ncmt_at.exists(c - 16)) ncmt_at.delete(c - 16);
+    if (trained_end.exists(c - 16)) trained_end.delete(c - 16);
     count_events(s, c, ncmt);
     observe_state(s, event_now);
     exp_cur = exp_next;
@@ -553,15 +586,10 @@ class pn_model;
     end
   endfunction
 
+  // The update enters the queue at the end of its T1 cycle (install_updates)
   function void push_update(pn_entry e, bit o, longint c);
-    int q = entry_index(pushed);
-    pn_update u;
-    if (uq_arr[q] != null && uq_arr[q].left > 0) begin
-      sb.fail("update queue overflow: an update was pushed onto a busy entry", $sformatf("entry %0d", q));
-      return;
-    end
-    u = new();
-    u.seq = pushed;
+    pn_update u = new();
+    u.seq = trained;
     u.push_cycle = c;
     u.row = new[cfg.banks];
     u.inc = new[cfg.banks];
@@ -577,16 +605,62 @@ class pn_model;
     if (last_update != null && last_update.row[0] == u.row[0] && c - last_update.push_cycle <= 1)
       sb.hit(last_update.inc[0] == u.inc[0] ? "same_weight_back_to_back" : "same_weight_back_to_back_opposite");
     last_update = u;
-    uq_arr[q] = u;
-    pushed++;
+    staged_q.push_back(u);
+    trained++;
     last_uq_change = c;
     if (update_level() == cfg.uq) sb.hit("update_queue_full");
+  endfunction
+
+  // An entry is free once every op of its update has taken effect, so an
+  // update may take an entry whose last op is reported in its own T1 cycle
+  function void install_updates(longint c);
+    while (staged_q.size() > 0 && staged_q[0].push_cycle < c) begin
+      pn_update u = staged_q.pop_front();
+      int q = entry_index(u.seq);
+      if (uq_arr[q] != null && uq_arr[q].left > 0)
+        sb.fail("update queue overflow: an update was pushed onto a busy entry", $sformatf("entry %0d", q));
+      uq_arr[q] = u;
+      pushed++;
+      last_uq_change = c;
+    end
+  endfunction
+
+  function bit freed_by(longint seq, longint limit);
+    if (seq < 0) return 1;
+    if (freed_at.exists(seq)) return freed_at[seq] <= limit;
+    return seq < oldest_seq;
+  endfunction
+
+  // Ready was high in cycle c - 1, so two commits accepted then, both
+  // training, must find their entries free at the end of their T1 cycle c
+  function void check_ready_room(longint c);
+    longint first = trained_end.exists(c - 2) ? trained_end[c - 2] : 0;
+    for (longint seq = first; seq < first + 2; seq++) begin
+      sb.check(freed_by(seq - cfg.uq, c), "pn_cmt_ready high although two more commits could overflow the update queue",
+               $sformatf("entry %0d holds update %0d", entry_index(seq), seq - cfg.uq));
+      if (seq >= cfg.uq && freed_at.exists(seq - cfg.uq) && freed_at[seq - cfg.uq] >= c - 3)
+        sb.hit("cmt_ready_on_recent_free");
+    end
+  endfunction
+
+  // Whether every entry that the commits of cycles c - 1 - slack to c - 1 and
+  // two more could take was free by the end of cycle c - 1 - slack. Commits up
+  // to that cycle count as trained or not by their decision, later ones as
+  // trained.
+  function bit room_certain(longint c, int slack);
+    longint limit = c - 1 - slack;
+    longint first = trained_end.exists(limit - 1) ? trained_end[limit - 1] : 0;
+    int     more = 2;
+    for (longint t = limit; t < c; t++) if (ncmt_at.exists(t)) more += ncmt_at[t];
+    for (longint seq = first; seq < first + more; seq++) if (!freed_by(seq - cfg.uq, limit)) return 0;
+    return 1;
   endfunction
 
   // Ops of one cycle are applied oldest update first
   function void apply_reports(pn_sample_t s, longint c);
     bit [1023:0] left_bits;
     int per_weight[string];
+    longint old_seq;
     rows_reported_prev = rows_reported_now;
     rows_reported_now.delete();
     if (s.op_done == 0) return;
@@ -622,10 +696,13 @@ class pn_model;
         rows_reported_now[u.row[j]] = 1;
         u.pending[j] = 0;
         u.left--;
+        if (u.left == 0) freed_at[u.seq] = c;
       end
     end
-    if (left_bits != 0) sb.fail("op reported that was never pushed", $sformatf("bits %h", left_bits));
+    if (left_bits != 0)
+      sb.fail("op reported that was never pushed, or in its own T1 cycle", $sformatf("bits %h", left_bits));
     while (oldest_seq < pushed && uq_arr[entry_index(oldest_seq)].left == 0) oldest_seq++;
+    while (freed_at.first(old_seq) && old_seq < oldest_seq - 4 * cfg.uq) freed_at.delete(old_seq);
   endfunction
 
   function void count_events(pn_sample_t s, longint c, int ncmt);
@@ -714,7 +791,7 @@ class pn_model;
           bit busy = s.cycle < ready_from;
           expect_data = {19'b0, 5'(update_level()), 7'b0, busy};
           if (s.cycle <= sweep_first + 1 || (s.cycle >= ready_from - 1 && s.cycle <= ready_from + 1)) exact = 0;
-          if (s.cycle - last_uq_change < 4) exact = 0;
+          if (s.cycle - last_uq_change < 8) exact = 0;
           if (!exact) begin
             sb.check(s.prdata[12:8] <= cfg.uq && s.prdata[31:13] == 0 && s.prdata[7:1] == 0,
                      "STATUS out of range", $sformatf("%h", s.prdata));
@@ -722,13 +799,13 @@ class pn_model;
           if (busy) sb.hit("status_read_in_sweep");
         end
         REG_CONFIG: expect_data = {8'(cfg.uq_w), 8'(cfg.ring_w), 8'(cfg.log2n), 8'(cfg.h)};
+        // The value at the start of the access phase: every event of earlier
+        // cycles counted, none of this one
         default: begin
           int k = (a - REG_NPRED) >> 2;
           expect_data = counter[k];
-          if (s.cycle < counter_event[k] + 2) exact = 0;
-          if (k == 2 && nmisp_carry != 0) exact = 0;
-          if (exact) sb.hit("counter_read_exact");
-          else sb.hit("counter_read_busy");
+          sb.hit(s.cycle == counter_event[k] + 1 ? "counter_read_event_last_cycle" : "counter_read_quiet");
+          if (counter_cleared_at[k] == s.cycle - 2) sb.hit("counter_read_back_to_back_with_write");
         end
       endcase
       if (exact) sb.check(s.prdata == expect_data, "APB read data",
@@ -746,7 +823,10 @@ class pn_model;
         theta = int'(s.pwdata[12:0]);
       end
       REG_STATUS, REG_CONFIG: sb.hit("apb_read_only_write");
-      default: counter_cleared[(a - REG_NPRED) >> 2] = 1;
+      default: begin
+        counter_cleared[(a - REG_NPRED) >> 2] = 1;
+        counter_cleared_at[(a - REG_NPRED) >> 2] = s.cycle;
+      end
     endcase
   endfunction
 
@@ -754,6 +834,7 @@ class pn_model;
   function int pending_ops();
     int n = 0;
     for (longint seq = oldest_seq; seq < pushed; seq++) n += uq_arr[entry_index(seq)].left;
+    foreach (staged_q[k]) n += staged_q[k].left;
     return n;
   endfunction
 

@@ -8,6 +8,7 @@ class pn_traffic_knobs;
   rand int p_commit;
   rand int hot_size;
   rand int two_slot_weight;
+  rand int apb_pm;
 
   constraint ranges_c {
     p_valid inside {[50 : 100]};
@@ -18,6 +19,7 @@ class pn_traffic_knobs;
     p_commit inside {[40 : 100]};
     hot_size inside {[1 : 64]};
     two_slot_weight inside {[0 : 80]};
+    apb_pm inside {[0 : 60]};
   }
 
   constraint recovery_budget_c {p_misp + p_sqa_pm / 10 <= 32;}
@@ -31,8 +33,9 @@ class pn_traffic_knobs;
     env.backend.p_sqa_pm = p_sqa_pm;
     env.backend.p_flush_pm = p_flush_pm;
     env.backend.p_commit = p_commit;
-    $display("traffic: valid %0d%% misp %0d%% delay 1..%0d sqa %0d/1000 flush %0d/1000 commit %0d%% hot %0d two-slot %0d",
-             p_valid, p_misp, delay_max, p_sqa_pm, p_flush_pm, p_commit, hot_size, two_slot_weight);
+    env.apb.p_background_pm = apb_pm;
+    $display("traffic: valid %0d%% misp %0d%% delay 1..%0d sqa %0d/1000 flush %0d/1000 commit %0d%% hot %0d two-slot %0d apb %0d/1000",
+             p_valid, p_misp, delay_max, p_sqa_pm, p_flush_pm, p_commit, hot_size, two_slot_weight, apb_pm);
   endfunction
 endclass
 
@@ -153,16 +156,40 @@ class pn_tests;
     env.backend.p_sqa_pm = 40;
     env.backend.p_flush_pm = 8;
     env.backend.delay_max = 60;
+    env.apb.p_background_pm = 30;
     env.run(20000);
     env.sb.require("redirect_mispredict", 100);
     env.sb.require("redirect_squash_after", 20);
   endtask
 
   // DIRECTED
+  // Random two-slot blocks between blocks of a few addresses whose slot 0
+  // always falls through or always jumps, so that both cases train in
   task slot0_taken();
+    bit [38:0] biased[8];
+    foreach (biased[k]) biased[k] = {$urandom, $urandom} & 39'h7f_ffff_ffff;
     env.fetch.slot_weight = '{0, 1, 3};
     env.backend.p_taken = 50;
-    env.run(6000);
+    env.fetch.use_queue = 1;
+    for (int chunk = 0; chunk < 24; chunk++) begin
+      for (int n = 0; n < 600; n++) begin
+        pn_block b = env.fetch.random_block();
+        int pick = $urandom_range(0, 3);
+        if (pick < 2) begin
+          b.addr = biased[$urandom_range(0, 3) + 4 * pick];
+          b.slot_valid = 2'b11;
+          b.offset[0] = 4'd5;
+          b.offset[1] = 4'd11;
+          b.outcome_set = 1;
+          b.outcome = {1'($urandom), pick == 1};
+        end
+        env.fetch.block_q.push_back(b);
+      end
+      env.run(500);
+      env.fetch.block_q.delete();
+      if (chunk >= 7 && env.sb.count("slot0_taken_slot1_dropped") >= 40 && env.sb.count("block_two_answered") >= 40)
+        break;
+    end
     env.sb.require("slot0_taken_slot1_dropped", 20);
     env.sb.require("block_two_answered", 20);
   endtask
@@ -235,7 +262,7 @@ class pn_tests;
       if (k % 4 >= 2) begin
         // The write lands in the access cycle of the commit and must govern it
         env.apb_write(REG_THETA, k % 2 ? v : v - 1);
-        env.apb.add(1, REG_THETA, k % 2 ? v - 1 : v);
+        void'(env.apb.add(1, REG_THETA, k % 2 ? v - 1 : v));
         env.step();
         env.backend.force_commit = 1;
         env.step();
@@ -549,11 +576,11 @@ class pn_tests;
           guard++;
         end
       end
-      env.apb.add(0, REG_STATUS);
+      void'(env.apb.add(0, REG_STATUS));
       env.reset_pulse($urandom_range(1, 4));
       env.fetch.p_valid = 100;
       while (env.model.in_reset_prev || env.cycle < env.model.ready_from - 2) env.step();
-      env.apb.add(0, REG_NPRED);
+      void'(env.apb.add(0, REG_NPRED));
       env.wait_ready();
       env.fetch.p_valid = 85;
       env.apb_read(REG_CTRL, v);
@@ -603,12 +630,26 @@ class pn_tests;
       env.run($urandom_range(1, 30));
       env.apb_write(REG_NPRED + 12'(4 * $urandom_range(0, 3)), $urandom);
     end
+    // Counter clears and reads back to back in traffic, among background reads
+    env.apb.p_background_pm = 100;
+    for (int k = 0; k < 60; k++) begin
+      pn_apb_op ops[$];
+      bit [11:0] a = REG_NPRED + 12'(4 * $urandom_range(0, 3));
+      env.run($urandom_range(0, 12));
+      if (k % 2 == 0) ops.push_back(pn_apb_op::make(1, a, $urandom));
+      ops.push_back(pn_apb_op::make(0, a));
+      ops.push_back(pn_apb_op::make(0, REG_NPRED + 12'(4 * $urandom_range(0, 3))));
+      env.apb_burst(ops);
+    end
     env.drain();
     env.read_all_registers();
     env.sb.require("apb_bad_write", 6);
     env.sb.require("apb_bad_read", 6);
     env.sb.require("apb_read_only_write", 2);
-    env.sb.require("counter_read_exact", 12);
+    env.sb.require("counter_read_quiet", 12);
+    env.sb.require("counter_read_event_last_cycle", 20);
+    env.sb.require("counter_read_back_to_back_with_write", 10);
+    env.sb.require("apb_back_to_back", 40);
     env.sb.require("counter_event_lost_to_write", 2);
     env.sb.require("status_read_in_sweep");
   endtask
@@ -717,6 +758,7 @@ class pn_tests;
       s.cmt_tag = 0;
       m.do_commits(s, 10, 1);
     end
+    m.install_updates(11);
     sb.check(m.pushed == 1, "model: mispredicted commit trains");
     sb.check(m.uq_arr[0].row[0] == 1 && m.uq_arr[0].inc[0] == 1 && m.uq_arr[0].row[3] == 0 && m.uq_arr[0].inc[3] == 0,
              "model: training ops");
