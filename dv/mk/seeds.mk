@@ -1,0 +1,32 @@
+# SEEDS
+# The random tests run on their own seed in tb.mk and on the extra seeds
+# below in make test. make seeds runs seeds 1 to SEEDS of each of them
+# (make seeds SEEDS=50) and lists the failures. A failing seed stays in
+# CI_SEEDS as <test>_s<seed>_KNOWN_FAIL until it is fixed.
+SEED_TESTS := random_mix random_recovery random_start random_mix_small random_recovery_small
+CI_SEEDS := 101 102 103
+SEEDS ?= 20
+
+# test, seed
+seed_cmd = $(if $(filter random_start,$(1)),$(call SIM_RANDOM_OF,pn_bpu,$(2)),$(SIM)) -f dv/tb/tb.f --top tb_top \
+  --seed $(2) $(if $(filter %_small,$(1)),$(addprefix -G,$(SMALL))) +TEST=$(patsubst %_small,%,$(1))
+
+define seed_test
+$(1)_s$(2)_CMD = $$(call seed_cmd,$(1),$(2))
+endef
+
+$(foreach t,$(SEED_TESTS),$(foreach s,$(CI_SEEDS),$(eval $(call seed_test,$(t),$(s)))$(eval TESTS += $(t)_s$(s))))
+
+SEED_LIST := $(shell seq 1 $(SEEDS))
+SEED_RUNS := $(foreach t,$(SEED_TESTS),$(foreach s,$(SEED_LIST),$(t)_s$(s)))
+$(foreach t,$(SEED_TESTS),$(foreach s,$(filter-out $(CI_SEEDS),$(SEED_LIST)),$(eval $(call seed_test,$(t),$(s)))))
+
+.PHONY: seeds
+seeds: $(foreach r,$(SEED_RUNS),build/test/$(r).status)
+	@pass=0; fail=0; \
+	for r in $(SEED_RUNS); do \
+	  s=$$(cut -d' ' -f1 build/test/$$r.status 2>/dev/null || echo MISSING); \
+	  if [ "$$s" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); echo "failed: $$r ($$s, see build/test/$$r.log)"; fi; \
+	done; \
+	echo "seeds 1 to $(SEEDS) of $(SEED_TESTS): $$pass passed, $$fail failed"; \
+	[ $$fail -eq 0 ]
