@@ -69,6 +69,16 @@ throughput_disabled_CMD = $(WORK_SIM) +TEST=throughput_disabled +TRACE=$(THROUGH
   +MAKE=build/test/throughput_disabled.status
 build/test/throughput.status build/test/throughput_disabled.status: $(THROUGHPUT_TRACE)
 
+# Every commit trains after a warm-up pass, at a 45-cycle commit latency, on
+# the whole trace and on its first CUT_BRANCHES branches
+TARGET_TESTS += throughput_train throughput_train_cut
+throughput_train_CMD = $(WORK_SIM) +TEST=throughput_train +TRACE=$(THROUGHPUT_TRACE) \
+  +MAKE=build/test/throughput_train.status
+throughput_train_TIMEOUT := 1800
+throughput_train_cut_CMD = $(WORK_SIM) +TEST=throughput_train +TRACE=$(THROUGHPUT_TRACE) \
+  +BRANCHES=$(CUT_BRANCHES) +MAKE=build/test/throughput_train_cut.status
+build/test/throughput_train.status build/test/throughput_train_cut.status: $(THROUGHPUT_TRACE)
+
 TESTS += threshold_1 throughput
 
 .PHONY: targets

@@ -9,6 +9,7 @@ class pn_trace_source extends pn_block_source;
   pn_trace       trace;
   pn_fetch       fetch;
   bit            follow_outcomes = 1;   // 0: the back end resolves with the predicted direction
+  bit            fall_through_first;    // outcomes: slot 0 of two-branch blocks not taken, all else taken
 
   int            pos;
   bit            wrong;
@@ -31,6 +32,8 @@ class pn_trace_source extends pn_block_source;
   longint        accepted_blocks;
   longint        last_commit;
   longint        refused[$];            // cycles with a block offered and ready low
+  longint        answer_at[$];          // cycle of each trace-path block answered
+  int            answer_slots[$];       // slots answered in it
   longint        stalled[$];            // retire stall cycles
 
   function new(pn_trace trace, pn_fetch fetch);
@@ -78,6 +81,7 @@ class pn_trace_source extends pn_block_source;
     b.slot_valid = n == 2 ? 2'b11 : 2'b01;
     b.outcome[0] = trace.outcome[pos];
     b.outcome[1] = n == 2 ? trace.outcome[pos+1] : 1'b0;
+    if (fall_through_first) b.outcome = n == 2 ? 2'b10 : 2'b01;
     b.outcome_set = follow_outcomes;
     pos += n;
     issued.push_back(b);
@@ -106,6 +110,8 @@ class pn_trace_source extends pn_block_source;
     void'(issued.pop_front());
 
     blocks++;
+    answer_at.push_back(s.cycle - ready_from);
+    answer_slots.push_back(s.rsp_slot_valid[0] + s.rsp_slot_valid[1]);
     if (tb.slot_valid == 2'b11) two_slot_blocks++;
     for (int k = 0; k < 2; k++) begin
       int index = tb.first + k;
@@ -117,7 +123,7 @@ class pn_trace_source extends pn_block_source;
       slots_answered++;
       answered[index] = 1;
       predicted[index] = s.rsp_taken[k];
-      if (follow_outcomes && s.rsp_taken[k] != trace.outcome[index]) begin
+      if (follow_outcomes && s.rsp_taken[k] != tb.outcome[k]) begin
         mispredicts++;
         wrong = 1;
         resume = index + 1;

@@ -110,8 +110,39 @@ class pn_trace_test;
     return percent(right, counted);
   endfunction
 
+  // +NO_TARGETS reports a target without failing the run, for sweeps of a
+  // parameter that only measure
   function void target(bit met, string what);
+    bit measure_only = $test$plusargs("NO_TARGETS");
     $display("TARGET %s: %s, measured by make %s", met ? "MET" : "MISSED", what, make_target);
-    env.sb.check(met, "target missed", what);
+    if (!measure_only) env.sb.check(met, "target missed", what);
+  endfunction
+
+  // Answered branches a block, refused cycles and retire stalls in equal
+  // parts of the run
+  function void window_lines(int parts);
+    longint span = source.last_commit - source.ready_from + 1;
+    for (int w = 0; w < parts; w++) begin
+      longint lo = span * w / parts;
+      longint hi = span * (w + 1) / parts;
+      longint blocks = 0;
+      longint slots = 0;
+      longint refused = 0;
+      longint stalls = 0;
+      foreach (source.answer_at[k]) if (source.answer_at[k] >= lo && source.answer_at[k] < hi) begin
+        blocks++;
+        slots += source.answer_slots[k];
+      end
+      foreach (source.refused[k]) if (source.refused[k] >= lo && source.refused[k] < hi) refused++;
+      foreach (source.stalled[k]) if (source.stalled[k] >= lo && source.stalled[k] < hi) stalls++;
+      $display("%s: cycles %0d to %0d: %0d blocks answered, %.3f answered branches a block, %0d refused, %0d retire stall cycles",
+               name, lo, hi - 1, blocks, blocks ? real'(slots) / blocks : 0.0, refused, stalls);
+    end
+  endfunction
+
+  // One line per run for the sweep tables
+  function void measure_line(longint cycles);
+    $display("MEASURE %s stalls %0d cycles %0d refused %0d", trace.path, env.n_retire_stall, cycles,
+             env.n_offered_not_ready);
   endfunction
 endclass

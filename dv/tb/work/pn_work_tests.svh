@@ -8,6 +8,9 @@ class pn_work_tests;
   localparam real RETIRE_STALL_LIMIT = 1.0;
   localparam real ACCURACY_TARGET = 97.0;
   localparam real COMMIT_LATENCY_LIMIT = 45.0;
+  localparam int TRAIN_RESOLVE_DELAY = 43;  // commit 45 cycles after acceptance
+  localparam bit [31:0] THETA_MAX = 32'h1fff;
+  localparam real FULL_LOAD = 1.29;          // 30% two-branch blocks
 
   function new(pn_env env);
     this.env = env;
@@ -22,6 +25,7 @@ class pn_work_tests;
       "threshold": threshold_trace();
       "throughput": throughput_trace(1);
       "throughput_disabled": throughput_trace(0);
+      "throughput_train": throughput_train_trace();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
@@ -53,6 +57,7 @@ class pn_work_tests;
     recovery_line(t);
     $display("%s: retire stall cycles %0d of %0d (%.3f%%), two commits a cycle, warm-up included",
              t.name, env.n_retire_stall, cycles, stall_pct);
+    t.measure_line(cycles);
     t.check_complete();
     t.target(stall_pct < RETIRE_STALL_LIMIT,
              $sformatf("retire stalls %.3f%% < %.1f%% on %s%s", stall_pct, RETIRE_STALL_LIMIT, trace_path,
@@ -74,6 +79,7 @@ class pn_work_tests;
     recovery_line(t);
     $display("%s: accuracy %.3f%% over %0d branches after a %0d-branch warm-up, retire stall cycles %0d",
              t.name, accuracy, counted, WARMUP, env.n_retire_stall);
+    t.measure_line(t.cycles());
     t.check_complete();
     t.target(accuracy >= ACCURACY_TARGET,
              $sformatf("accuracy %.3f%% >= %.1f%% after %0d branches on %s", accuracy, ACCURACY_TARGET,
@@ -98,6 +104,7 @@ class pn_work_tests;
              t.name, enable, real'(t.source.slots_answered) / t.source.blocks, latency, env.n_retire_stall);
     $display("%s: %0d blocks accepted in %0d cycles, %0d cycles with a block refused", t.name,
              t.source.accepted_blocks, span, env.n_offered_not_ready);
+    t.measure_line(t.cycles());
     env.sb.check(env.model.redirects == 0, "redirect in the throughput run");
     env.sb.check(latency <= COMMIT_LATENCY_LIMIT, "test condition: mean commit latency above the limit",
                  $sformatf("%.2f", latency));
@@ -105,6 +112,77 @@ class pn_work_tests;
     t.target(env.n_offered_not_ready == 0 && span == t.source.accepted_blocks,
              $sformatf("one block accepted every cycle over %0d blocks (%0d branches), %0d refused",
                        t.source.accepted_blocks, t.trace.size(), env.n_offered_not_ready));
+    env.finish();
+  endtask
+
+  // TRAINING AT FULL THROUGHPUT
+  // A warm-up pass over the trace teaches slot 0 of every two-branch block to
+  // fall through and every other branch to jump. The measured pass resolves
+  // every branch as predicted, so nothing redirects, and THETA at its maximum
+  // makes every commit train.
+  task throughput_train_trace();
+    pn_trace_test t = new(env, "throughput_train", make_target);
+    pn_trace_source warm;
+    int redirects;
+    int guard = 0;
+    real latency;
+    real answered;
+    real stall_pct;
+    longint span;
+    longint cycles;
+    t.load(trace_path, 1, limit);
+    env.max_cycles = 2 * t.cycle_limit + 100000;
+    warm = t.source;
+    warm.fall_through_first = 1;
+    env.backend.delay_min = TRAIN_RESOLVE_DELAY;
+    env.backend.delay_max = TRAIN_RESOLVE_DELAY;
+    t.start(1);
+    env.apb_write(REG_THETA, THETA_MAX);
+
+    // Warm-up
+    env.run_until_done(t.cycle_limit);
+    while (env.model.pending_ops() > 0) begin
+      env.step();
+      if (++guard > 20000) $fatal(1, "TEST FAILED: warm-up ops never reported");
+    end
+    env.run(4);
+    $display("%s: warm-up of %0d blocks, %0d mispredicted, %0d slot-1 branches behind a taken slot 0, ends at cycle %0d",
+             t.name, warm.blocks, warm.mispredicts, warm.slots_skipped, env.cycle);
+
+    // Measured pass
+    t.source = new(t.trace, env.fetch);
+    t.source.follow_outcomes = 0;
+    t.source.ready_from = env.cycle;
+    env.fetch.source = t.source;
+    env.clear_stats();
+    redirects = env.model.redirects;
+    t.run_trace();
+    latency = t.mean_latency();
+    span = t.source.last_accept - t.source.first_accept + 1;
+    cycles = t.cycles();
+    answered = real'(t.source.slots_answered) / t.source.blocks;
+    stall_pct = t.percent(env.n_retire_stall, cycles);
+    t.print_run();
+    $display("%s: THETA %0d, %.3f answered branches a block, mean accept-to-commit latency %.2f cycles (offered at %0d)",
+             t.name, env.model.theta, answered, latency, TRAIN_RESOLVE_DELAY + 2);
+    $display("%s: %0d blocks accepted in %0d cycles, %0d cycles with a block refused, %0d retire stall cycles of %0d (%.3f%%)",
+             t.name, t.source.accepted_blocks, span, env.n_offered_not_ready, env.n_retire_stall, cycles, stall_pct);
+    t.window_lines(10);
+    t.measure_line(cycles);
+    env.sb.check(env.model.redirects == redirects, "redirect in the measured pass");
+    env.sb.check(env.model.theta == int'(THETA_MAX), "test condition: THETA not at its maximum");
+    t.check_complete();
+    t.target(env.n_offered_not_ready == 0 && span == t.source.accepted_blocks,
+             $sformatf("every commit training, one block accepted every cycle over %0d blocks (%0d branches), %0d refused, %.3f answered branches a block",
+                       t.source.accepted_blocks, t.trace.size(), env.n_offered_not_ready, answered));
+    t.target(stall_pct < RETIRE_STALL_LIMIT,
+             $sformatf("every commit training, retire stalls %.3f%% (%0d of %0d cycles) < %.1f%%", stall_pct,
+                       env.n_retire_stall, cycles, RETIRE_STALL_LIMIT));
+    // The run measures the full load only while slot 1 of the two-branch
+    // blocks is answered
+    t.target(answered >= FULL_LOAD,
+             $sformatf("every commit training, %.3f answered branches a block >= %.2f over %0d blocks, %0d slot-1 branches behind a taken slot 0",
+                       answered, FULL_LOAD, t.source.blocks, t.source.slots_skipped));
     env.finish();
   endtask
 endclass
