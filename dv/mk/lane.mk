@@ -1,0 +1,32 @@
+# LANE SIZE SWEEP
+# make lane_sweep runs every program and threshold trace in full, and the
+# training stress run, at each lane size, and prints the retire stalls. The
+# targets are reported but not enforced (+NO_TARGETS), so a run fails only on
+# a check of the testbench. This file is read before work.mk, so the trace
+# names are listed here and checked against work.mk's lists when the sweep
+# runs.
+LANE_SIZES := 2 3 4
+LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3
+LANE_TIMEOUT := 3600
+
+lane_test = $(if $(filter threshold_%,$(1)),threshold,program)
+
+define lane_run
+lane$(1)_$(2)_CMD = $$(WORK_SIM) -GLANE_W=$(1) +NO_TARGETS +TEST=$(3) +TRACE=build/traces/$(4).trace \
+  +MAKE=build/test/lane$(1)_$(2).status
+lane$(1)_$(2)_TIMEOUT := $(LANE_TIMEOUT)
+build/test/lane$(1)_$(2).status: build/traces/$(4).trace
+LANE_STATUS += build/test/lane$(1)_$(2).status
+endef
+
+LANE_STATUS :=
+$(foreach w,$(LANE_SIZES),\
+  $(foreach t,$(LANE_TRACES),$(eval $(call lane_run,$(w),$(t),$(call lane_test,$(t)),$(t))))\
+  $(eval $(call lane_run,$(w),stress,throughput_train,throughput)))
+
+.PHONY: lane_sweep
+lane_sweep: $(LANE_STATUS)
+	$(if $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS))),\
+	  $(error lane.mk misses traces: $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)))))
+	@python3 dv/scripts/sweep_table.py --sizes $(LANE_SIZES) --runs $(LANE_TRACES) stress | tee build/test/lane_sweep.txt; \
+	  exit $${PIPESTATUS[0]}
