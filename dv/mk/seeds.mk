@@ -8,8 +8,9 @@ CI_SEEDS := 101 102 103
 SEEDS ?= 20
 
 # test, seed
+# The small top takes SMALL_TOP where the Makefile defines it
 seed_cmd = $(if $(filter random_start,$(1)),$(call SIM_RANDOM_OF,pn_bpu,$(2)),$(SIM)) -f dv/tb/tb.f --top tb_top \
-  --seed $(2) $(if $(filter %_small,$(1)),$(addprefix -G,$(SMALL))) +TEST=$(patsubst %_small,%,$(1))
+  --seed $(2) $(if $(filter %_small,$(1)),$(addprefix -G,$(or $(SMALL_TOP),$(SMALL)))) +TEST=$(patsubst %_small,%,$(1))
 
 define seed_test
 $(1)_s$(2)_CMD = $$(call seed_cmd,$(1),$(2))
