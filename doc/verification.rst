@@ -30,7 +30,7 @@ pn_model          reference model of the algorithm and of the port timing
 pn_scoreboard     check and error counts, cover points
 pn_fetch          fetch/BTB model: blocks of 0, 1 or 2 slots
 pn_backend        back end: resolutions, squash-afters, commits, flushes
-pn_apb_driver     APB3 master, one transfer at a time
+pn_apb_driver     APB3 master, queued transfers back to back, background traffic
 pn_env            the cycle loop, reset, drain and the final report
 pn_tests          the tests, selected by ``+TEST=<name>``
 ================  ==========================================================
@@ -67,15 +67,47 @@ the weights of every bank it read. A cycle is processed in this order:
 #. The block accepted in this cycle takes its weights from the table as it
    stands, which holds every op reported up to the previous cycle.
 #. The ops reported on ``pn_wgt_op_done`` in this cycle are applied, oldest
-   update first.
+   update first. The updates of the previous cycle's commits then enter the
+   queue.
+#. The counters take the events of the cycle: NPRED the slots of the response,
+   NCMT the commits and NSTALL the retire stall, NMISP the mispredicted commits
+   of the previous cycle. A counter written in this cycle is zero instead.
 
 The restore walks from R and G along every surviving live branch with the
 weights that branch read and the direction its path kept, and checks the
 result against the branch's own checkpoint. A commit that trains pushes one
 update of H + 1 ops, and the n-th update since reset is entry n mod UQ. The
-model checks each reported op against that entry: it must be pending, must not
-pass an older op on the same weight, and must come no earlier than two cycles
-after its commit. Every pushed op must be reported before the test ends.
+update enters its entry at the end of its T1 cycle, because its first op can
+be reported in the following cycle, and the entry must be free by then. An entry is free once the take-effect report has shown every op
+of its update, so an op reported in the T1 cycle itself still frees it in time.
+The model checks each reported op against its entry: it must be pending, must
+not pass an older op on the same weight, and must come no earlier than two
+cycles after its commit. Every pushed op must be reported before the test ends.
+
+Commit ready
+------------
+
+The specification fixes when ``pn_cmt_ready`` must be low: whenever accepting
+two more commits could overflow the update queue. Apart from the first cycle
+after the sweep it does not say when ready must be high. The model keeps the
+queue by the rules above and checks every cycle after the sweep:
+
+* Ready high in cycle c. Two commits accepted in c, both training, must find
+  their entries free at the end of their T1 cycle c + 1, counting every update
+  of the earlier commits and every op reported up to c + 1. A failure is an
+  overflow that the ports could really have caused, so the check is exact in
+  what it flags. It cannot see an overflow that another request stream would
+  have caused by delaying a report, because it follows the reports of the run.
+* Ready low in cycle c. We require ready high when the commits of cycles c - 2
+  and c - 1, all counted as training, and two more would find their entries
+  free with the ops reported up to cycle c - 2. This is a bound, not the
+  specification. A register that takes the report of cycle c - 1 into account
+  could raise ready one cycle earlier, and the model counts such cycles as
+  ``cmt_ready_low_within_slack``. The slack is ``pn_model.cmt_ready_slack``.
+
+The cover point ``cmt_ready_on_recent_free`` counts cycles in which ready was
+high while an entry that two more commits needed had been freed in the last
+three cycles, so the first check runs near its edge.
 
 Checks
 ------
@@ -100,12 +132,14 @@ request ready                          low in reset and the sweep; high in the f
                                        high in a redirect cycle whose
                                        winner's age is at most RING - 3
 commit ready                           low in reset and the sweep; high in the first cycle
-                                       after the sweep; high with the update queue empty
-                                       and no commit or report for three cycles
+                                       after the sweep; every cycle after it as described
+                                       under Commit ready
 reset                                  every output zero while in reset, including the two
                                        synchronizer cycles; PREADY high outside reset
-registers                              read data and PSLVERR of every access; counters and
-                                       STATUS exactly when two or more cycles quiet
+registers                              read data and PSLVERR of every access; every
+                                       counter read exactly, by the counting cycles of
+                                       the specification; STATUS exactly when the queue
+                                       has been quiet for eight cycles
 =====================================  ==================================================
 
 Every test ends by draining (fetch stops, every branch resolves and retires,
@@ -145,11 +179,19 @@ commit valid through a low ready. Directed tests use ``force_res``,
 ``force_sqa_valid``, ``force_flush``, ``force_commit`` and ``stale_tag``; an
 action whose branch was squashed meanwhile is dropped and counted.
 
+``pn_apb_driver`` runs its queue of transfers in order and starts the next
+setup phase in the cycle after an access phase, so transfers queued together
+run back to back (``p_gap`` draws idle cycles between them). With
+``p_background_pm`` set it starts, in that many idle cycles per thousand, a
+burst of one to four reads of any register or a bad address, a tenth of them
+counter clears instead.
+
 ``pn_env`` adds ``no_random_events()``, ``run(n)``, ``run_until_done(limit)``,
-``drain()``, ``apb_write``, ``apb_read``, ``reset_pulse`` and the run
-statistics ``n_cycles``, ``n_offered_not_ready``, ``n_retire_stall``,
-``n_answered``, ``n_commits``, ``n_misp_commits`` and
-``pn_backend.commit_latency``.
+``drain()``, ``apb_write``, ``apb_read``, ``apb_burst`` (transfers back to
+back), ``reset_pulse`` and the run statistics ``n_cycles``,
+``n_offered_not_ready``, ``n_retire_stall``, ``n_answered``, ``n_commits``,
+``n_misp_commits`` and ``pn_backend.commit_latency``, which ``clear_stats()``
+restarts. ``read_all_registers`` reads the eight registers back to back.
 
 Tests
 -----
@@ -162,17 +204,27 @@ well under a minute. The same ``tb.f`` builds in Verilator 5 with
 ``--binary --timing --assert`` and the test is then chosen with ``+TEST=``. Each directed test also requires its cover
 points, and fails if its case was never reached.
 
+The random tests (``random_mix``, ``random_recovery``, ``random_start``,
+``random_mix_small`` and ``random_recovery_small``) run on their own seed and
+on seeds 101, 102 and 103 as ``<test>_s<seed>`` (``dv/mk/seeds.mk``), which
+adds 15 runs to ``make test``. ``make seeds SEEDS=50`` runs seeds 1 to 50 of
+each of them outside CI and lists the failing runs. ``random_start`` takes its
+random start state from the same seed. A seed that fails in CI is listed with
+``<test>_s<seed>_KNOWN_FAIL`` until the fault is fixed.
+
 ======================  ========================================================  =================================
 test                    stimulus                                                  required cover points
 ======================  ========================================================  =================================
 smoke                   short random traffic                                      none
 random_mix              20,000 cycles in four phases, each with traffic knobs     none
-                        drawn by ``randomize()`` (``pn_traffic_knobs``)
+                        drawn by ``randomize()`` (``pn_traffic_knobs``),
+                        background APB reads and counter clears among them
 random_recovery         heavy mispredictions, squash-afters, flushes, long        redirect_mispredict,
-                        resolve delays                                            redirect_squash_after
+                        resolve delays, background APB traffic                    redirect_squash_after
 random_start            random traffic from a random two-state start              none
-slot0_taken             two-slot blocks, random outcomes                          slot0_taken_slot1_dropped,
-                                                                                  block_two_answered
+slot0_taken             two-slot blocks with random outcomes between blocks of    slot0_taken_slot1_dropped,
+                        eight addresses whose slot 0 always falls through or      block_two_answered
+                        always jumps, run until both cases are counted
 y_zero                  y = 0 after reset, then ENABLE = 0 and back               y_zero_taken, predict_disabled
 neg_min                 one branch alternating, THETA at its maximum, so odd      saturate_at_min,
                         banks reach -128 and d = 0 adds its complement +127       neg_of_min_weight
@@ -213,7 +265,10 @@ reset_midtraffic        resets in traffic (some with every commit training),    
                                                                                   apb_first_cycle_after_sweep
 apb_regs                reset values in the sweep, read and write, reserved       apb_bad_write, apb_bad_read,
                         bits, RO writes, PSLVERR, counters against the model,     apb_read_only_write,
-                        counter writes in traffic                                 counter_read_exact,
+                        counter writes in traffic, counter clears and reads       counter_read_quiet,
+                        back to back in traffic among background reads            counter_read_event_last_cycle,
+                                                                                  counter_read_back_to_back_with_write,
+                                                                                  apb_back_to_back,
                                                                                   counter_event_lost_to_write,
                                                                                   status_read_in_sweep
 one_block_loop          a one-block loop after other rows were trained            training progress per loop
@@ -225,9 +280,15 @@ model_selftest          hand-worked cases of the model at H = 3                 
 Limits
 ------
 
-* Counters and STATUS.UQ_LEVEL are compared only when quiet, and the commit
-  ready is checked only against an empty queue, because the specification
-  allows the counters to lag and ready to be conservative.
+* STATUS.UQ_LEVEL is compared exactly only when the update queue has been
+  quiet for eight cycles, and only against its range otherwise, because the
+  specification gives no timing for it. The unit was seen to report two
+  entries four cycles after the last op of the queue was reported.
+* Commit ready must be high only by the bound described under Commit ready,
+  one cycle later than a register could manage, because the specification
+  states only when it must be low.
+* No simulation reaches a counter wrap at 2^32. The proof on ``pn_csr``
+  (Formal) covers it.
 * The first cycle of the power-up reset is not checked for zero outputs: with a
   random two-state start the synchronized reset can start low and give no
   falling edge before the first clock edge.
@@ -290,9 +351,9 @@ file                   lines             branches
 total                  271/271 (100 %)   212/212 (100 %)
 =====================  ================  ================
 
-Every testbench cover point and every cover property of the checkers was hit,
-except ``c_back_to_back`` of ``pn_csr_chk``, because no top-level test starts
-an APB transfer in the cycle after the previous one ends.
+Every test ends with the eight registers read back to back, and the random
+tests and ``apb_regs`` start transfers back to back in traffic, so
+``c_back_to_back`` of ``pn_csr_chk`` is hit in every run.
 
 The unit testbenches are not part of the run, because the top-level tests
 already reach every point.
@@ -303,7 +364,8 @@ Formal
 ``make formal`` runs SymbiYosys on every ``dv/formal/*/*.sby`` at H = 3,
 LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task, which CI
 runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt), and an
-unbounded task with ``abc pdr``, which we run by hand. A small wrapper
+unbounded task with ``abc pdr``, which CI runs for sum and csr and we run by
+hand for the others. A small wrapper
 instantiates the unit, drives its inputs freely and constrains them only by
 the rules of the interface specification. The properties of sum, trk and wgt
 are also concurrent assertions in the bound checkers of those units, so the
@@ -326,6 +388,10 @@ trk      the checkpoint read for a redirect winner is    16     open at 10 min  
 wgt      a tracked weight read by a block or written     6      open at 7 min   150 s
          back equals its value with every reported op
          applied as one saturating step
+csr      every counter read returns the events of the    12     proved (50 s)   21 s
+         earlier cycles since the last write, modulo
+         2^32, a write winning over an event of its
+         cycle, with PSLVERR low
 =======  ==============================================  =====  ==============  ========
 
 Depth counts cycles from reset, so a depth of 16 covers reset and 15 cycles of
@@ -334,6 +400,18 @@ returns exactly the state formed at prediction, and that state and every later
 step follow the recurrence along the surviving path.
 
 Notes on the environments:
+
+* csr cannot preload a counter, because any write clears it. Its bounded task
+  therefore starts from a free state: the unit never sees reset, so every
+  register, the four counters included, holds any value at the start, and
+  the harness takes each counter from its first read or write. Every later
+  read must return that value plus the events since, modulo 2^32, so the wrap
+  is checked from every starting value within the depth. Its cover task, run
+  by hand, gives a trace in which a read after the wrap returns the wrapped
+  value. The unbounded task starts from reset with the counters at zero and
+  covers every reachable state, the wrap after 2^32 events included. An event
+  input counts in its own cycle (``pn_trn_ev_misp`` is already one cycle after
+  the commit), and the commit and mispredict counts are at most two.
 
 * trk models the P1 register and the kill of the request pipeline, accepts a
   block only while ready would be high, and issues a redirect only for a live
