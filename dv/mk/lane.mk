@@ -11,8 +11,18 @@ LANE_TIMEOUT := 3600
 
 lane_test = $(if $(filter threshold_%,$(1)),threshold,program)
 
+# The stress trace has two branches in every block on a 256-block footprint,
+# so slot 0 keeps falling through while every commit trains, and its branches
+# commit 20 cycles after their block, so the ring allows two commits a cycle.
+STRESS_TRACE := build/traces/stress.trace
+STRESS_ARGS := +RESOLVE_DELAY=18
+
+$(STRESS_TRACE): dv/scripts/gen.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen.py throughput --seed 1 --branches 40000 --two 1.0 --footprint 256 $@
+
 define lane_run
-lane$(1)_$(2)_CMD = $$(WORK_SIM) -GLANE_W=$(1) +NO_TARGETS +TEST=$(3) +TRACE=build/traces/$(4).trace \
+lane$(1)_$(2)_CMD = $$(WORK_SIM) -GLANE_W=$(1) +NO_TARGETS +TEST=$(3) +TRACE=build/traces/$(4).trace $(5) \
   +MAKE=build/test/lane$(1)_$(2).status
 lane$(1)_$(2)_TIMEOUT := $(LANE_TIMEOUT)
 build/test/lane$(1)_$(2).status: build/traces/$(4).trace
@@ -22,7 +32,7 @@ endef
 LANE_STATUS :=
 $(foreach w,$(LANE_SIZES),\
   $(foreach t,$(LANE_TRACES),$(eval $(call lane_run,$(w),$(t),$(call lane_test,$(t)),$(t))))\
-  $(eval $(call lane_run,$(w),stress,throughput_train,throughput)))
+  $(eval $(call lane_run,$(w),stress,throughput_train,stress,$(STRESS_ARGS))))
 
 .PHONY: lane_sweep
 lane_sweep: $(LANE_STATUS)

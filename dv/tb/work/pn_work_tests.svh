@@ -130,12 +130,14 @@ class pn_work_tests;
     real stall_pct;
     longint span;
     longint cycles;
+    int resolve_delay;
+    if (!$value$plusargs("RESOLVE_DELAY=%d", resolve_delay)) resolve_delay = TRAIN_RESOLVE_DELAY;
     t.load(trace_path, 1, limit);
     env.max_cycles = 2 * t.cycle_limit + 100000;
     warm = t.source;
     warm.fall_through_first = 1;
-    env.backend.delay_min = TRAIN_RESOLVE_DELAY;
-    env.backend.delay_max = TRAIN_RESOLVE_DELAY;
+    env.backend.delay_min = resolve_delay;
+    env.backend.delay_max = resolve_delay;
     t.start(1);
     env.apb_write(REG_THETA, THETA_MAX);
 
@@ -164,7 +166,7 @@ class pn_work_tests;
     stall_pct = t.percent(env.n_retire_stall, cycles);
     t.print_run();
     $display("%s: THETA %0d, %.3f answered branches a block, mean accept-to-commit latency %.2f cycles (offered at %0d)",
-             t.name, env.model.theta, answered, latency, TRAIN_RESOLVE_DELAY + 2);
+             t.name, env.model.theta, answered, latency, resolve_delay + 2);
     $display("%s: %0d blocks accepted in %0d cycles, %0d cycles with a block refused, %0d retire stall cycles of %0d (%.3f%%)",
              t.name, t.source.accepted_blocks, span, env.n_offered_not_ready, env.n_retire_stall, cycles, stall_pct);
     t.window_lines(10);
