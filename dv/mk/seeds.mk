@@ -1,11 +1,12 @@
 # SEEDS
 # The random tests run on their own seed in tb.mk and on the extra seeds
-# below in make test. make seeds runs seeds 1 to SEEDS of each of them
-# (make seeds SEEDS=50) and lists the failures. A failing seed stays in
+# below in make test. make seeds runs seeds SEED_FIRST (1) to SEEDS of each
+# of them (make seeds SEEDS=50) and lists the failures. A failing seed stays in
 # CI_SEEDS as <test>_s<seed>_KNOWN_FAIL until it is fixed.
 SEED_TESTS := random_mix random_recovery random_start random_mix_small random_recovery_small
 CI_SEEDS := 101 102 103
 SEEDS ?= 20
+SEED_FIRST ?= 1
 
 # test, seed
 # The small top takes SMALL_TOP where the Makefile defines it
@@ -18,7 +19,7 @@ endef
 
 $(foreach t,$(SEED_TESTS),$(foreach s,$(CI_SEEDS),$(eval $(call seed_test,$(t),$(s)))$(eval TESTS += $(t)_s$(s))))
 
-SEED_LIST := $(shell seq 1 $(SEEDS))
+SEED_LIST := $(shell seq $(SEED_FIRST) $(SEEDS))
 SEED_RUNS := $(foreach t,$(SEED_TESTS),$(foreach s,$(SEED_LIST),$(t)_s$(s)))
 $(foreach t,$(SEED_TESTS),$(foreach s,$(filter-out $(CI_SEEDS),$(SEED_LIST)),$(eval $(call seed_test,$(t),$(s)))))
 
@@ -29,5 +30,5 @@ seeds: $(foreach r,$(SEED_RUNS),build/test/$(r).status)
 	  s=$$(cut -d' ' -f1 build/test/$$r.status 2>/dev/null || echo MISSING); \
 	  if [ "$$s" = PASS ]; then pass=$$((pass + 1)); else fail=$$((fail + 1)); echo "failed: $$r ($$s, see build/test/$$r.log)"; fi; \
 	done; \
-	echo "seeds 1 to $(SEEDS) of $(SEED_TESTS): $$pass passed, $$fail failed"; \
+	echo "seeds $(SEED_FIRST) to $(SEEDS) of $(SEED_TESTS): $$pass passed, $$fail failed"; \
 	[ $$fail -eq 0 ]
