@@ -208,7 +208,8 @@ The random tests (``random_mix``, ``random_recovery``, ``random_start``,
 ``random_mix_small`` and ``random_recovery_small``) run on their own seed and
 on seeds 101, 102 and 103 as ``<test>_s<seed>`` (``dv/mk/seeds.mk``), which
 adds 15 runs to ``make test``. ``make seeds SEEDS=50`` runs seeds 1 to 50 of
-each of them outside CI and lists the failing runs. ``random_start`` takes its
+each of them outside CI (``SEED_FIRST`` moves the first) and lists the failing
+runs. ``random_start`` takes its
 random start state from the same seed. A seed that fails in CI is listed with
 ``<test>_s<seed>_KNOWN_FAIL`` until the fault is fixed.
 
@@ -289,9 +290,10 @@ Limits
   states only when it must be low.
 * No simulation reaches a counter wrap at 2^32. The proof on ``pn_csr``
   (Formal) covers it.
-* The first cycle of the power-up reset is not checked for zero outputs: with a
-  random two-state start the synchronized reset can start low and give no
-  falling edge before the first clock edge.
+* The first cycle of the power-up reset is not checked for zero outputs, nor
+  for PREADY low by ``pn_csr_chk``: with a random two-state start the
+  synchronized reset can start low and give no falling edge before the first
+  clock edge.
 * Cover points are counters printed by each test, not covergroups.
 
 Coverage
