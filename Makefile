@@ -6,6 +6,7 @@ SHELL := /bin/bash
 RTL_F := rtl/pn_bpu.f
 MODELS := $(sort $(wildcard dv/models/*.v))
 SMALL := H=3 LOG2N=3 RING_W=3 UQ_W=2
+SMALL_TOP := $(SMALL) LANE_W=1
 TEST_TIMEOUT ?= 600
 
 TESTS :=
@@ -32,7 +33,7 @@ full_PARAMS :=
 full_asap7_DEFS := PN_ASAP7
 full_asap7_PARAMS :=
 small_DEFS :=
-small_PARAMS := $(SMALL)
+small_PARAMS := $(SMALL_TOP)
 
 lint_files = $(if $($(1)_DEFS),$(MODELS)) -f $(RTL_F)
 VERILATOR_LINT = verilator --lint-only -Wall --top-module pn_bpu

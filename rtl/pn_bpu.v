@@ -4,7 +4,8 @@ module pn_bpu #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -79,7 +80,7 @@ module pn_bpu #(
   wire [2*ROWW_W-1:0] pn_wgt_w_p1;
   wire pn_wgt_sweep;
   wire [2*BANKS-1:0] pn_wgt_op_take;
-  wire [BANKS*UQ-1:0] pn_wgt_op_done;
+  wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
   wire [1:0] pn_sum_live_p1;
   wire [1:0] pn_sum_dir_p1;
@@ -111,10 +112,10 @@ module pn_bpu #(
   wire [1:0] pn_trn_cmt_fire_t0;
   wire [SR_W-1:0] pn_trn_r_next;
   wire [H-1:0] pn_trn_g_next;
-  wire [2*BANKS-1:0] pn_trn_op_valid;
-  wire [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  wire [2*BANKS-1:0] pn_trn_op_inc;
-  wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  wire [2*BANKS-1:0] pn_trn_op_valid_q;
+  wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  wire [2*BANKS-1:0] pn_trn_op_inc_q;
+  wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   wire [UQ_W:0] pn_trn_uq_level;
   wire [1:0] pn_trn_ev_cmt;
   wire [1:0] pn_trn_ev_misp;
@@ -169,24 +170,35 @@ module pn_bpu #(
   );
 
   // WEIGHT STORE
+  // The take and arrival report goes only to the testbench's bound monitor.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [2*BANKS-1:0] pn_wgt_take_now;
+  wire [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  wire [BANKS*(1<<LANE_W)-1:0] pn_wgt_arrive;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   pn_wgt #(
       .H     (H),
       .LOG2N (LOG2N),
       .RING_W(RING_W),
-      .UQ_W  (UQ_W)
+      .UQ_W  (UQ_W),
+      .LANE_W(LANE_W)
   ) u_wgt (
-      .clk             (clk),
-      .rst_n           (rst_sync_n),
-      .pn_req_rvalid_p0(pn_req_rvalid_p0),
-      .pn_req_row_p0   (pn_req_row_p0),
-      .pn_wgt_w_p1     (pn_wgt_w_p1),
-      .pn_wgt_sweep    (pn_wgt_sweep),
-      .pn_trn_op_valid (pn_trn_op_valid),
-      .pn_trn_op_row   (pn_trn_op_row),
-      .pn_trn_op_inc   (pn_trn_op_inc),
-      .pn_trn_op_entry (pn_trn_op_entry),
-      .pn_wgt_op_take  (pn_wgt_op_take),
-      .pn_wgt_op_done  (pn_wgt_op_done)
+      .clk              (clk),
+      .rst_n            (rst_sync_n),
+      .pn_req_rvalid_p0 (pn_req_rvalid_p0),
+      .pn_req_row_p0    (pn_req_row_p0),
+      .pn_wgt_w_p1      (pn_wgt_w_p1),
+      .pn_wgt_sweep     (pn_wgt_sweep),
+      .pn_trn_op_valid_q(pn_trn_op_valid_q),
+      .pn_trn_op_row_q  (pn_trn_op_row_q),
+      .pn_trn_op_inc_q  (pn_trn_op_inc_q),
+      .pn_trn_op_entry_q(pn_trn_op_entry_q),
+      .pn_wgt_op_take   (pn_wgt_op_take),
+      .pn_wgt_wait_q    (pn_wgt_wait_q),
+      .pn_wgt_take_now  (pn_wgt_take_now),
+      .pn_wgt_take_slot (pn_wgt_take_slot),
+      .pn_wgt_arrive    (pn_wgt_arrive)
   );
 
   // PARTIAL SUMS
@@ -307,12 +319,12 @@ module pn_bpu #(
       .pn_trn_g_next     (pn_trn_g_next),
       .pn_trn_r_q        (pn_trn_r_q),
       .pn_trn_g_q        (pn_trn_g_q),
-      .pn_trn_op_valid   (pn_trn_op_valid),
-      .pn_trn_op_row     (pn_trn_op_row),
-      .pn_trn_op_inc     (pn_trn_op_inc),
-      .pn_trn_op_entry   (pn_trn_op_entry),
+      .pn_trn_op_valid_q (pn_trn_op_valid_q),
+      .pn_trn_op_row_q   (pn_trn_op_row_q),
+      .pn_trn_op_inc_q   (pn_trn_op_inc_q),
+      .pn_trn_op_entry_q (pn_trn_op_entry_q),
       .pn_wgt_op_take    (pn_wgt_op_take),
-      .pn_wgt_op_done    (pn_wgt_op_done),
+      .pn_wgt_wait_q     (pn_wgt_wait_q),
       .pn_trn_uq_level   (pn_trn_uq_level),
       .pn_trn_ev_cmt     (pn_trn_ev_cmt),
       .pn_trn_ev_misp    (pn_trn_ev_misp),

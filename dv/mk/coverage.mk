@@ -17,7 +17,7 @@ VERILATOR_COV = verilator --binary --timing --assert --timescale 1ns/1ps \
 COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/*.f dv/sva/*.sv)
 COV_BUILDS := top top_small
 top_COV_ARGS := -f dv/tb/tb.f --top-module tb_top
-top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL))
+top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL_TOP))
 
 $(COV)/obj_%/vtb: $(COV_SOURCES) dv/mk/coverage.mk
 	@mkdir -p $(@D)

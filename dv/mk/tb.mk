@@ -53,12 +53,12 @@ model_selftest_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 24 +TEST=model_sel
 TESTS += random_start
 random_start_CMD = $(SIM_RANDOM) -f dv/tb/tb.f --top tb_top --seed 25 +TEST=random_start
 TESTS += random_mix_small
-random_mix_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 26 $(addprefix -G,$(SMALL)) +TEST=random_mix
+random_mix_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 26 $(addprefix -G,$(SMALL_TOP)) +TEST=random_mix
 TESTS += random_recovery_small
-random_recovery_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 27 $(addprefix -G,$(SMALL)) +TEST=random_recovery
+random_recovery_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 27 $(addprefix -G,$(SMALL_TOP)) +TEST=random_recovery
 TESTS += ring_full_redirect_small
-ring_full_redirect_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 28 $(addprefix -G,$(SMALL)) +TEST=ring_full_redirect
+ring_full_redirect_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 28 $(addprefix -G,$(SMALL_TOP)) +TEST=ring_full_redirect
 TESTS += uq_full_small
-uq_full_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 29 $(addprefix -G,$(SMALL)) +TEST=uq_full
+uq_full_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 29 $(addprefix -G,$(SMALL_TOP)) +TEST=uq_full
 TESTS += dual_misp_small
-dual_misp_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 30 $(addprefix -G,$(SMALL)) +TEST=dual_misp
+dual_misp_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 30 $(addprefix -G,$(SMALL_TOP)) +TEST=dual_misp

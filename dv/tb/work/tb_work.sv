@@ -2,7 +2,8 @@ module tb_work #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
 );
 
   logic clk = 1'b0;
@@ -26,7 +27,8 @@ module tb_work #(
       .H(H),
       .LOG2N(LOG2N),
       .RING_W(RING_W),
-      .UQ_W(UQ_W)
+      .UQ_W(UQ_W),
+      .LANE_W(LANE_W)
   ) dut (
       .clk(clk),
       .rst_n(bus.rst_n),
