@@ -1,49 +1,73 @@
 // Weight store: banks of single-port sub-banks with one training lane each.
 
 module pn_wgt #(
-    parameter integer H            = 31,
-    parameter integer LOG2N        = 10,
-    parameter integer RING_W       = 6,
-    parameter integer UQ_W         = 4,
-    parameter integer LANE_ENTRIES = 16
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // PREDICTION READS
-    input  wire [          1:0] pn_req_rvalid_p0,
-    input  wire [  2*LOG2N-1:0] pn_req_row_p0,
-    output wire [2*(H+1)*8-1:0] pn_wgt_w_p1,
-    output wire                 pn_wgt_sweep,
-
-    // TRAINING OPS
-    input  wire [        2*(H+1)-1:0] pn_trn_op_valid,
-    input  wire [  2*(H+1)*LOG2N-1:0] pn_trn_op_row,
-    input  wire [        2*(H+1)-1:0] pn_trn_op_inc,
-    input  wire [   2*(H+1)*UQ_W-1:0] pn_trn_op_entry,
-    output wire [        2*(H+1)-1:0] pn_wgt_op_take,
-    output wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_op_done
+    clk,
+    rst_n,
+    pn_req_rvalid_p0,
+    pn_req_row_p0,
+    pn_wgt_w_p1,
+    pn_wgt_sweep,
+    pn_trn_op_valid_q,
+    pn_trn_op_row_q,
+    pn_trn_op_inc_q,
+    pn_trn_op_entry_q,
+    pn_wgt_op_take,
+    pn_wgt_wait_q,
+    pn_wgt_take_now,
+    pn_wgt_take_slot,
+    pn_wgt_arrive
 );
 
   // verilator lint_off UNUSEDPARAM
+  // The shared include also sizes the other units.
   `include "pn_params.vh"
   // verilator lint_on UNUSEDPARAM
 
+  localparam integer LANE = 1 << LANE_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // PREDICTION READS
+  input wire [1:0] pn_req_rvalid_p0;
+  input wire [2*LOG2N-1:0] pn_req_row_p0;
+  output wire [2*ROWW_W-1:0] pn_wgt_w_p1;
+  output wire pn_wgt_sweep;
+
+  // OP STAGES
+  input wire [2*BANKS-1:0] pn_trn_op_valid_q;
+  input wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  input wire [2*BANKS-1:0] pn_trn_op_inc_q;
+  input wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
+  output wire [2*BANKS-1:0] pn_wgt_op_take;
+  output wire [BANKS*UQ-1:0] pn_wgt_wait_q;
+
+  // TAKE AND ARRIVAL REPORT
+  output wire [2*BANKS-1:0] pn_wgt_take_now;
+  output wire [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  output wire [BANKS*LANE-1:0] pn_wgt_arrive;
+
   // CLEAR SWEEP
-  reg                sweep_q;
-  reg [SUBROW_W-1:0] sweep_row_q;
+  reg pn_wgt_sweep_q;
+  reg [SUBROW_W-1:0] pn_wgt_sweep_row_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sweep_q     <= 1'b1;
-      sweep_row_q <= {SUBROW_W{1'b0}};
-    end else if (sweep_q) begin
-      sweep_row_q <= sweep_row_q + 1'b1;
-      if (&sweep_row_q) sweep_q <= 1'b0;
+      pn_wgt_sweep_q     <= 1'b1;
+      pn_wgt_sweep_row_q <= {SUBROW_W{1'b0}};
+    end else if (pn_wgt_sweep_q) begin
+      pn_wgt_sweep_row_q <= pn_wgt_sweep_row_q + 1'b1;
+      if (&pn_wgt_sweep_row_q) pn_wgt_sweep_q <= 1'b0;
     end
   end
 
-  assign pn_wgt_sweep = sweep_q;
+  assign pn_wgt_sweep = pn_wgt_sweep_q;
 
   // BANKS
   genvar j;
@@ -51,38 +75,41 @@ module pn_wgt #(
 
   generate
     for (j = 0; j < BANKS; j = j + 1) begin : g_bank
-      wire [         SUBBANKS-1:0] ram_ce_p0;
-      wire [         SUBBANKS-1:0] ram_we_p0;
-      wire [SUBBANKS*SUBROW_W-1:0] ram_addr_p0;
-      wire [   SUBBANKS*WGT_W-1:0] ram_wdata_p0;
-      wire [   SUBBANKS*WGT_W-1:0] ram_rdata_p1;
-      wire [          2*WGT_W-1:0] weight_p1;
+      wire [SUBBANKS-1:0] pn_wgt_ram_ce_p0;
+      wire [SUBBANKS-1:0] pn_wgt_ram_we_p0;
+      wire [SUBBANKS*SUBROW_W-1:0] pn_wgt_ram_addr_p0;
+      wire [SUBBANKS*WGT_W-1:0] pn_wgt_ram_wdata_p0;
+      wire [SUBBANKS*WGT_W-1:0] pn_wgt_ram_rdata_p1;
+      wire [2*WGT_W-1:0] pn_wgt_weight_p1;
 
       pn_wgt_lane #(
-          .H           (H),
-          .LOG2N       (LOG2N),
-          .RING_W      (RING_W),
-          .UQ_W        (UQ_W),
-          .LANE_ENTRIES(LANE_ENTRIES)
+          .H     (H),
+          .LOG2N (LOG2N),
+          .RING_W(RING_W),
+          .UQ_W  (UQ_W),
+          .LANE_W(LANE_W)
       ) u_lane (
-          .clk         (clk),
-          .rst_n       (rst_n),
-          .sweep_q     (sweep_q),
-          .sweep_row_q (sweep_row_q),
-          .rvalid_p0   (pn_req_rvalid_p0),
-          .row_p0      (pn_req_row_p0),
-          .weight_p1   (weight_p1),
-          .op_valid    (pn_trn_op_valid[2*j+:2]),
-          .op_row      (pn_trn_op_row[2*j*LOG2N+:2*LOG2N]),
-          .op_inc      (pn_trn_op_inc[2*j+:2]),
-          .op_entry    (pn_trn_op_entry[2*j*UQ_W+:2*UQ_W]),
-          .op_take     (pn_wgt_op_take[2*j+:2]),
-          .op_done     (pn_wgt_op_done[j*UQ+:UQ]),
-          .ram_ce_p0   (ram_ce_p0),
-          .ram_we_p0   (ram_we_p0),
-          .ram_addr_p0 (ram_addr_p0),
-          .ram_wdata_p0(ram_wdata_p0),
-          .ram_rdata_p1(ram_rdata_p1)
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .pn_wgt_sweep_q     (pn_wgt_sweep_q),
+          .pn_wgt_sweep_row_q (pn_wgt_sweep_row_q),
+          .pn_req_rvalid_p0   (pn_req_rvalid_p0),
+          .pn_req_row_p0      (pn_req_row_p0),
+          .pn_wgt_weight_p1   (pn_wgt_weight_p1),
+          .pn_trn_op_valid_q  (pn_trn_op_valid_q[2*j+:2]),
+          .pn_trn_op_row_q    (pn_trn_op_row_q[2*j*LOG2N+:2*LOG2N]),
+          .pn_trn_op_inc_q    (pn_trn_op_inc_q[2*j+:2]),
+          .pn_trn_op_entry_q  (pn_trn_op_entry_q[2*j*UQ_W+:2*UQ_W]),
+          .pn_wgt_op_take     (pn_wgt_op_take[2*j+:2]),
+          .pn_wgt_wait_q      (pn_wgt_wait_q[j*UQ+:UQ]),
+          .pn_wgt_take_now    (pn_wgt_take_now[2*j+:2]),
+          .pn_wgt_take_slot   (pn_wgt_take_slot[2*j*LANE_W+:2*LANE_W]),
+          .pn_wgt_arrive      (pn_wgt_arrive[j*LANE+:LANE]),
+          .pn_wgt_ram_ce_p0   (pn_wgt_ram_ce_p0),
+          .pn_wgt_ram_we_p0   (pn_wgt_ram_we_p0),
+          .pn_wgt_ram_addr_p0 (pn_wgt_ram_addr_p0),
+          .pn_wgt_ram_wdata_p0(pn_wgt_ram_wdata_p0),
+          .pn_wgt_ram_rdata_p1(pn_wgt_ram_rdata_p1)
       );
 
       for (s = 0; s < SUBBANKS; s = s + 1) begin : g_sub
@@ -93,16 +120,16 @@ module pn_wgt #(
             .UQ_W  (UQ_W)
         ) u_ram (
             .clk  (clk),
-            .ce   (ram_ce_p0[s]),
-            .we   (ram_we_p0[s]),
-            .addr (ram_addr_p0[s*SUBROW_W+:SUBROW_W]),
-            .wdata(ram_wdata_p0[s*WGT_W+:WGT_W]),
-            .rdata(ram_rdata_p1[s*WGT_W+:WGT_W])
+            .ce   (pn_wgt_ram_ce_p0[s]),
+            .we   (pn_wgt_ram_we_p0[s]),
+            .addr (pn_wgt_ram_addr_p0[s*SUBROW_W+:SUBROW_W]),
+            .wdata(pn_wgt_ram_wdata_p0[s*WGT_W+:WGT_W]),
+            .rdata(pn_wgt_ram_rdata_p1[s*WGT_W+:WGT_W])
         );
       end
 
-      assign pn_wgt_w_p1[j*WGT_W+:WGT_W]        = weight_p1[0+:WGT_W];
-      assign pn_wgt_w_p1[ROWW_W+j*WGT_W+:WGT_W] = weight_p1[WGT_W+:WGT_W];
+      assign pn_wgt_w_p1[j*WGT_W+:WGT_W]        = pn_wgt_weight_p1[0+:WGT_W];
+      assign pn_wgt_w_p1[ROWW_W+j*WGT_W+:WGT_W] = pn_wgt_weight_p1[WGT_W+:WGT_W];
     end
   endgenerate
 
