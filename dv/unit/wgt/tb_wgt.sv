@@ -6,7 +6,7 @@ module tb_wgt;
   parameter integer LOG2N = 10;
   parameter integer RING_W = 6;
   parameter integer UQ_W = 4;
-  parameter integer LANE_ENTRIES = 16;
+  parameter integer LANE_W = 4;
 
   localparam integer WGT_W = 8;
   localparam integer BANKS = H + 1;
@@ -14,6 +14,7 @@ module tb_wgt;
   localparam integer SUBROWS = NROWS / 4;
   localparam integer ROWW_W = BANKS * WGT_W;
   localparam integer UQ = 1 << UQ_W;
+  localparam integer LANE = 1 << LANE_W;
   localparam integer WGT_MAX = 127;
   localparam integer WGT_MIN = -128;
   localparam integer DRAIN_LIMIT = 4000;
@@ -34,34 +35,40 @@ module tb_wgt;
   logic rst_n = 1'b0;
   logic [1:0] pn_req_rvalid_p0 = '0;
   logic [2*LOG2N-1:0] pn_req_row_p0 = '0;
-  logic [2*BANKS-1:0] pn_trn_op_valid = '0;
-  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row = '0;
-  logic [2*BANKS-1:0] pn_trn_op_inc = '0;
-  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry = '0;
+  logic [2*BANKS-1:0] pn_trn_op_valid_q = '0;
+  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q = '0;
+  logic [2*BANKS-1:0] pn_trn_op_inc_q = '0;
+  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q = '0;
   wire [2*ROWW_W-1:0] pn_wgt_w_p1;
   wire pn_wgt_sweep;
   wire [2*BANKS-1:0] pn_wgt_op_take;
-  wire [BANKS*UQ-1:0] pn_wgt_op_done;
+  wire [BANKS*UQ-1:0] pn_wgt_wait_q;
+  wire [2*BANKS-1:0] pn_wgt_take_now;
+  wire [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  wire [BANKS*LANE-1:0] pn_wgt_arrive;
 
   pn_wgt #(
-      .H           (H),
-      .LOG2N       (LOG2N),
-      .RING_W      (RING_W),
-      .UQ_W        (UQ_W),
-      .LANE_ENTRIES(LANE_ENTRIES)
+      .H     (H),
+      .LOG2N (LOG2N),
+      .RING_W(RING_W),
+      .UQ_W  (UQ_W),
+      .LANE_W(LANE_W)
   ) u_dut (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .pn_req_rvalid_p0(pn_req_rvalid_p0),
-      .pn_req_row_p0   (pn_req_row_p0),
-      .pn_wgt_w_p1     (pn_wgt_w_p1),
-      .pn_wgt_sweep    (pn_wgt_sweep),
-      .pn_trn_op_valid (pn_trn_op_valid),
-      .pn_trn_op_row   (pn_trn_op_row),
-      .pn_trn_op_inc   (pn_trn_op_inc),
-      .pn_trn_op_entry (pn_trn_op_entry),
-      .pn_wgt_op_take  (pn_wgt_op_take),
-      .pn_wgt_op_done  (pn_wgt_op_done)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .pn_req_rvalid_p0 (pn_req_rvalid_p0),
+      .pn_req_row_p0    (pn_req_row_p0),
+      .pn_wgt_w_p1      (pn_wgt_w_p1),
+      .pn_wgt_sweep     (pn_wgt_sweep),
+      .pn_trn_op_valid_q(pn_trn_op_valid_q),
+      .pn_trn_op_row_q  (pn_trn_op_row_q),
+      .pn_trn_op_inc_q  (pn_trn_op_inc_q),
+      .pn_trn_op_entry_q(pn_trn_op_entry_q),
+      .pn_wgt_op_take   (pn_wgt_op_take),
+      .pn_wgt_wait_q    (pn_wgt_wait_q),
+      .pn_wgt_take_now  (pn_wgt_take_now),
+      .pn_wgt_take_slot (pn_wgt_take_slot),
+      .pn_wgt_arrive    (pn_wgt_arrive)
   );
 
   always #1 clk = ~clk;
@@ -92,11 +99,27 @@ module tb_wgt;
     int head;
     int count;
     int column[BANKS];  // age of the lane's oldest op not taken
+    // ops deferred into each lane entry, as the report names them
+    bit deferred[BANKS][LANE][UQ];
+    int deferred_row[BANKS][LANE];
+    bit deferred_inc[BANKS][LANE];
 
     function void clear();
       head  = 0;
       count = 0;
       foreach (column[j]) column[j] = 0;
+      foreach (deferred[j, e, q]) deferred[j][e][q] = 1'b0;
+    endfunction
+
+    function bit slot_busy(int j, int e);
+      for (int q = 0; q < UQ; q++) if (deferred[j][e][q]) return 1'b1;
+      return 1'b0;
+    endfunction
+
+    // queue entry of the oldest op deferred into a lane entry, or -1
+    function int slot_first(int j, int e);
+      for (int age = 0; age < count; age++) if (deferred[j][e][entry_at(age)]) return entry_at(age);
+      return -1;
     endfunction
 
     function int entry_at(int age);
@@ -294,14 +317,17 @@ module tb_wgt;
   endtask
 
   // ONE CYCLE
-  // Inputs change just after the rising edge; outputs are sampled at the falling edge.
+  // Inputs change just after the rising edge; outputs are sampled at the falling
+  // edge. The op stage is a register, so it is loaded from the queue as it
+  // stands after this cycle's takes and before this cycle's pushes: an update
+  // pushed in cycle c is offered to the lanes from cycle c + 2.
   task automatic step_cycle();
     bit [1:0] next_valid;
     int next_row0;
     int next_row1;
-    int reports_j[$];
-    int reports_q[$];
-    int reports_age[$];
+    int effect_j[$];
+    int effect_q[$];
+    int effect_age[$];
     int rows[BANKS];
     bit incs[BANKS];
     int offered;
@@ -329,7 +355,7 @@ module tb_wgt;
       end
     end
 
-    // this cycle's request sees every op reported up to the last cycle
+    // this cycle's request sees every op that took effect up to the last cycle
     expect_valid = pn_req_rvalid_p0;
     for (int s = 0; s < 2; s++) begin
       if (pn_req_rvalid_p0[s]) begin
@@ -337,49 +363,99 @@ module tb_wgt;
       end
     end
 
-    // takes
+    // wait bits name the oldest deferred op of every waiting entry, as the
+    // registers stood at the start of the cycle
+    for (int j = 0; j < BANKS; j++) begin
+      bit [UQ-1:0] expect_wait = '0;
+      for (int e = 0; e < LANE; e++) begin
+        int first = queue.slot_first(j, e);
+        if (first >= 0) expect_wait[first] = 1'b1;
+      end
+      checks++;
+      if (pn_wgt_wait_q[j*UQ+:UQ] !== expect_wait)
+        fail($sformatf("lane %0d: wait bits %b, expected %b", j, pn_wgt_wait_q[j*UQ+:UQ],
+                       expect_wait));
+    end
+
+    // takes: at once, or deferred into a lane entry
     for (int j = 0; j < BANKS; j++) begin
       for (int k = 0; k < 2; k++) begin
         if (pn_wgt_op_take[2*j+k]) begin
+          int q = queue.entry_at(queue.column[j] + k);
+          int e = int'(pn_wgt_take_slot[(2*j+k)*LANE_W+:LANE_W]);
           checks++;
-          if (!pn_trn_op_valid[2*j+k]) fail($sformatf("lane %0d takes op %0d not offered", j, k));
-          if (k == 1 && !pn_wgt_op_take[2*j]) fail($sformatf("lane %0d takes op 1 alone", j));
-          queue.taken[queue.entry_at(queue.column[j]+k)][j] = 1'b1;
+          if (!pn_trn_op_valid_q[2*j+k]) fail($sformatf("lane %0d takes op %0d not offered", j, k));
+          else if (k == 1 && !pn_wgt_op_take[2*j]) fail($sformatf("lane %0d takes op 1 alone", j));
+          else if (pn_wgt_take_now[2*j+k]) begin
+            effect_j.push_back(j);
+            effect_q.push_back(q);
+          end else begin
+            if (queue.slot_busy(j, e) &&
+                (queue.deferred_row[j][e] != queue.row[q][j] || queue.deferred_inc[j][e] != queue.inc[q][j]))
+              fail($sformatf("lane %0d defers entry %0d into lane entry %0d of another row or sign",
+                             j, q, e));
+            for (int other = 0; other < LANE; other++) begin
+              if (other != e && queue.slot_busy(j, other) && queue.deferred_row[j][other] == queue.row[q][j])
+                fail($sformatf("lane %0d defers row %0d into two lane entries", j, queue.row[q][j]));
+            end
+            queue.deferred[j][e][q] = 1'b1;
+            queue.deferred_row[j][e] = queue.row[q][j];
+            queue.deferred_inc[j][e] = queue.inc[q][j];
+          end
+          queue.taken[q][j] = 1'b1;
         end
       end
     end
 
-    // reports, applied oldest first
+    // arrivals: every op deferred into the entry takes effect
     for (int j = 0; j < BANKS; j++) begin
-      for (int q = 0; q < UQ; q++) begin
-        if (pn_wgt_op_done[j*UQ+q]) begin
-          checks++;
-          if (queue.age_of(q) >= queue.count)
-            fail($sformatf("lane %0d reports free entry %0d", j, q));
-          else if (!queue.taken[q][j])
-            fail($sformatf("lane %0d reports entry %0d not taken", j, q));
-          else if (queue.done[q][j]) fail($sformatf("lane %0d reports entry %0d twice", j, q));
-          else begin
-            reports_j.push_back(j);
-            reports_q.push_back(q);
-            reports_age.push_back(queue.age_of(q));
+      for (int e = 0; e < LANE; e++) begin
+        if (pn_wgt_arrive[j*LANE+e]) begin
+          for (int q = 0; q < UQ; q++) begin
+            if (queue.deferred[j][e][q]) begin
+              effect_j.push_back(j);
+              effect_q.push_back(q);
+              queue.deferred[j][e][q] = 1'b0;
+            end
           end
         end
       end
     end
+
+    // ops take effect in queue order, and each weight in commit order
+    foreach (effect_j[n]) effect_age.push_back(queue.age_of(effect_q[n]));
     for (int age = 0; age < UQ; age++) begin
-      foreach (reports_j[n]) begin
-        if (reports_age[n] == age) begin
-          model.apply(reports_j[n], queue.row[reports_q[n]][reports_j[n]],
-                      queue.inc[reports_q[n]][reports_j[n]]);
-          queue.done[reports_q[n]][reports_j[n]] = 1'b1;
+      foreach (effect_j[n]) begin
+        int j = effect_j[n];
+        int q = effect_q[n];
+        if (effect_age[n] != age) continue;
+        checks++;
+        if (queue.done[q][j]) fail($sformatf("lane %0d: entry %0d takes effect twice", j, q));
+        for (int older = 0; older < age; older++) begin
+          int p = queue.entry_at(older);
+          if (!queue.done[p][j] && queue.row[p][j] == queue.row[q][j])
+            fail($sformatf("lane %0d: entry %0d takes effect before older entry %0d on row %0d", j,
+                           q, p, queue.row[q][j]));
         end
+        model.apply(j, queue.row[q][j], queue.inc[q][j]);
+        queue.done[q][j] = 1'b1;
       end
     end
 
     for (int j = 0; j < BANKS; j++)
       queue.column[j] += int'(pn_wgt_op_take[2*j]) + int'(pn_wgt_op_take[2*j+1]);
     queue.free_done();
+
+    // op stage of each lane: the two oldest ops it has not taken
+    for (int j = 0; j < BANKS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        op_q = queue.entry_at(queue.column[j] + k);
+        op_valid[2*j+k] = (queue.column[j] + k) < queue.count;
+        op_row[(2*j+k)*LOG2N+:LOG2N] = LOG2N'(queue.row[op_q][j]);
+        op_inc[2*j+k] = queue.inc[op_q][j];
+        op_entry[(2*j+k)*UQ_W+:UQ_W] = UQ_W'(op_q);
+      end
+    end
 
     // commits push updates while the queue has room for two
     offered = pushes_on ? push_rate : 0;
@@ -405,24 +481,13 @@ module tb_wgt;
       else next_valid = 2'b00;
     end
 
-    // ops of each lane's column, oldest first
-    for (int j = 0; j < BANKS; j++) begin
-      for (int k = 0; k < 2; k++) begin
-        op_q = queue.entry_at(queue.column[j] + k);
-        op_valid[2*j+k] = (queue.column[j] + k) < queue.count;
-        op_row[(2*j+k)*LOG2N+:LOG2N] = LOG2N'(queue.row[op_q][j]);
-        op_inc[2*j+k] = queue.inc[op_q][j];
-        op_entry[(2*j+k)*UQ_W+:UQ_W] = UQ_W'(op_q);
-      end
-    end
-
     @(posedge clk);
     pn_req_rvalid_p0 <= next_valid;
     pn_req_row_p0 <= {LOG2N'(next_row1), LOG2N'(next_row0)};
-    pn_trn_op_valid <= op_valid;
-    pn_trn_op_row <= op_row;
-    pn_trn_op_inc <= op_inc;
-    pn_trn_op_entry <= op_entry;
+    pn_trn_op_valid_q <= op_valid;
+    pn_trn_op_row_q <= op_row;
+    pn_trn_op_inc_q <= op_inc;
+    pn_trn_op_entry_q <= op_entry;
   endtask
 
   branch_stream fetch_stream;
@@ -492,8 +557,8 @@ module tb_wgt;
     int sweep_cycles;
     rst_n <= 1'b0;
     expect_valid = 2'b00;
-    pn_req_rvalid_p0 <= '0;
-    pn_trn_op_valid  <= '0;
+    pn_req_rvalid_p0  <= '0;
+    pn_trn_op_valid_q <= '0;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     model.clear();
@@ -531,7 +596,7 @@ module tb_wgt;
     run_cycles(program_cycles);
     $display(
         "program: %0d stall cycles in %0d, %0d lane entries, %0d.%0d branches a cycle, %0d%% train, bodies up to %0d",
-        stall_cycles, program_cycles, LANE_ENTRIES, program_rate / 10, program_rate % 10,
+        stall_cycles, program_cycles, LANE, program_rate / 10, program_rate % 10,
         program_train, body_max);
     drain("program", cycles);
 
