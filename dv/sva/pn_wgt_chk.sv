@@ -1,27 +1,82 @@
-// Assertions on the weight store, bound into every pn_wgt.
+// Assertions on the weight store, bound into every pn_wgt and every pn_wgt_lane.
+
+// Rebuilds, per lane, the queue entries whose ops take effect this cycle from
+// the take and arrival report, and the oldest deferred op of every lane entry.
+module pn_wgt_effect #(
+    parameter integer BANKS  = 32,
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  logic [             2*BANKS-1:0] take,
+    input  logic [             2*BANKS-1:0] take_now,
+    input  logic [      2*BANKS*LANE_W-1:0] take_slot,
+    input  logic [        2*BANKS*UQ_W-1:0] take_entry,
+    input  logic [ BANKS*(1<<LANE_W)-1:0] arrive,
+    output logic [    BANKS*(1<<UQ_W)-1:0] effect,
+    output logic [BANKS*(1<<LANE_W)*(1<<UQ_W)-1:0] deferred_q
+);
+  localparam integer UQ = 1 << UQ_W;
+  localparam integer LANE = 1 << LANE_W;
+
+  logic [BANKS*LANE*UQ-1:0] deferred_next;
+
+  always_comb begin
+    effect = '0;
+    deferred_next = deferred_q;
+    for (int j = 0; j < BANKS; j++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (take[2*j+k]) begin
+          automatic int q = int'(take_entry[(2*j+k)*UQ_W+:UQ_W]);
+          automatic int e = int'(take_slot[(2*j+k)*LANE_W+:LANE_W]);
+          if (take_now[2*j+k]) effect[j*UQ+q] = 1'b1;
+          else deferred_next[(j*LANE+e)*UQ+q] = 1'b1;
+        end
+      end
+      for (int e = 0; e < LANE; e++) begin
+        if (arrive[j*LANE+e]) begin
+          effect[j*UQ+:UQ] = effect[j*UQ+:UQ] | deferred_next[(j*LANE+e)*UQ+:UQ];
+          deferred_next[(j*LANE+e)*UQ+:UQ] = '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) deferred_q <= '0;
+    else deferred_q <= deferred_next;
+  end
+endmodule
 
 module pn_wgt_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
 ) (
     clk,
     rst_n,
     pn_req_rvalid_p0,
     pn_wgt_sweep,
-    pn_trn_op_valid,
-    pn_trn_op_row,
-    pn_trn_op_entry,
+    pn_trn_op_valid_q,
+    pn_trn_op_row_q,
+    pn_trn_op_entry_q,
     pn_wgt_op_take,
-    pn_wgt_op_done
+    pn_wgt_wait_q,
+    pn_wgt_take_now,
+    pn_wgt_take_slot,
+    pn_wgt_arrive
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "pn_params.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // Quiet cycles within which a taken op must be reported.
+  localparam integer LANE = 1 << LANE_W;
+
+  // Quiet cycles within which a taken op must take effect.
   localparam integer REPORT_BOUND = 96;
   localparam integer AGE_W = 8;
 
@@ -29,11 +84,14 @@ module pn_wgt_chk #(
   input logic rst_n;
   input logic [1:0] pn_req_rvalid_p0;
   input logic pn_wgt_sweep;
-  input logic [2*BANKS-1:0] pn_trn_op_valid;
-  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [2*BANKS-1:0] pn_trn_op_valid_q;
+  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input logic [2*BANKS-1:0] pn_wgt_op_take;
-  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  input logic [BANKS*UQ-1:0] pn_wgt_wait_q;
+  input logic [2*BANKS-1:0] pn_wgt_take_now;
+  input logic [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  input logic [BANKS*LANE-1:0] pn_wgt_arrive;
 
   // CLEAR SWEEP
   logic [SUBROW_W:0] sweep_cycles;
@@ -57,6 +115,26 @@ module pn_wgt_chk #(
   a_no_take_in_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) pn_wgt_sweep |-> pn_wgt_op_take == '0);
 
+  // TAKE EFFECT
+  logic [BANKS*UQ-1:0] effect;
+  logic [BANKS*LANE*UQ-1:0] deferred_q;
+
+  pn_wgt_effect #(
+      .BANKS (BANKS),
+      .UQ_W  (UQ_W),
+      .LANE_W(LANE_W)
+  ) u_effect (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (pn_wgt_op_take),
+      .take_now  (pn_wgt_take_now),
+      .take_slot (pn_wgt_take_slot),
+      .take_entry(pn_trn_op_entry_q),
+      .arrive    (pn_wgt_arrive),
+      .effect    (effect),
+      .deferred_q(deferred_q)
+  );
+
   // LANES
   wire quiet = (pn_req_rvalid_p0 == 2'b00);
 
@@ -64,12 +142,12 @@ module pn_wgt_chk #(
   generate
     for (j = 0; j < BANKS; j = j + 1) begin : g_lane
       wire [1:0] take = pn_wgt_op_take[2*j+:2];
-      wire [1:0] offered = pn_trn_op_valid[2*j+:2];
-      wire [UQ-1:0] done = pn_wgt_op_done[j*UQ+:UQ];
-      wire [UQ_W-1:0] entry0 = pn_trn_op_entry[(2*j)*UQ_W+:UQ_W];
-      wire [UQ_W-1:0] entry1 = pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W];
-      wire [LOG2N-1:0] row0 = pn_trn_op_row[(2*j)*LOG2N+:LOG2N];
-      wire [LOG2N-1:0] row1 = pn_trn_op_row[(2*j+1)*LOG2N+:LOG2N];
+      wire [1:0] offered = pn_trn_op_valid_q[2*j+:2];
+      wire [UQ-1:0] done = effect[j*UQ+:UQ];
+      wire [UQ_W-1:0] entry0 = pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W];
+      wire [UQ_W-1:0] entry1 = pn_trn_op_entry_q[(2*j+1)*UQ_W+:UQ_W];
+      wire [LOG2N-1:0] row0 = pn_trn_op_row_q[(2*j)*LOG2N+:LOG2N];
+      wire [LOG2N-1:0] row1 = pn_trn_op_row_q[(2*j+1)*LOG2N+:LOG2N];
       wire [UQ-1:0] taken_now = (take[0] ? (UQ'(1) << entry0) : '0) |
           (take[1] ? (UQ'(1) << entry1) : '0);
 
@@ -80,6 +158,7 @@ module pn_wgt_chk #(
       logic [AGE_W-1:0] age[UQ];
       logic order_broken;
       logic too_old;
+      logic [UQ-1:0] wait_expect;
 
       always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -104,8 +183,8 @@ module pn_wgt_chk #(
         end
       end
 
-      // An op reported while an older op on its weight stays unreported breaks
-      // the commit order of that weight.
+      // An op that takes effect while an older op on its weight has not
+      // breaks the commit order of that weight.
       always_comb begin
         order_broken = 1'b0;
         too_old = 1'b0;
@@ -120,6 +199,22 @@ module pn_wgt_chk #(
             for (int p = 0; p < UQ; p++) begin
               if (outstanding[p] && !done[p] && op_row[p] == (q == entry1 && take[1] ? row1 : row0))
                 order_broken = 1'b1;
+            end
+          end
+        end
+      end
+
+      // The wait bits name the oldest deferred op of every lane entry. Every
+      // deferred op is older than the lane's next op, entry takes mod UQ.
+      always_comb begin
+        wait_expect = '0;
+        for (int e = 0; e < LANE; e++) begin
+          automatic logic found = 1'b0;
+          for (int d = UQ; d >= 1; d--) begin
+            automatic logic [UQ_W-1:0] older = takes[UQ_W-1:0] - UQ_W'(d);
+            if (!found && deferred_q[(j*LANE+e)*UQ+older]) begin
+              wait_expect[older] = 1'b1;
+              found = 1'b1;
             end
           end
         end
@@ -143,6 +238,9 @@ module pn_wgt_chk #(
 
       a_weight_order :
       assert property (@(posedge clk) disable iff (!rst_n) !order_broken);
+
+      a_wait_bits :
+      assert property (@(posedge clk) disable iff (!rst_n) pn_wgt_wait_q[j*UQ+:UQ] == wait_expect);
     end
   endgenerate
 
@@ -152,27 +250,135 @@ bind pn_wgt pn_wgt_chk #(
     .H     (H),
     .LOG2N (LOG2N),
     .RING_W(RING_W),
-    .UQ_W  (UQ_W)
+    .UQ_W  (UQ_W),
+    .LANE_W(LANE_W)
 ) u_pn_wgt_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .pn_req_rvalid_p0(pn_req_rvalid_p0),
-    .pn_wgt_sweep    (pn_wgt_sweep),
-    .pn_trn_op_valid (pn_trn_op_valid),
-    .pn_trn_op_row   (pn_trn_op_row),
-    .pn_trn_op_entry (pn_trn_op_entry),
-    .pn_wgt_op_take  (pn_wgt_op_take),
-    .pn_wgt_op_done  (pn_wgt_op_done)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pn_req_rvalid_p0 (pn_req_rvalid_p0),
+    .pn_wgt_sweep     (pn_wgt_sweep),
+    .pn_trn_op_valid_q(pn_trn_op_valid_q),
+    .pn_trn_op_row_q  (pn_trn_op_row_q),
+    .pn_trn_op_entry_q(pn_trn_op_entry_q),
+    .pn_wgt_op_take   (pn_wgt_op_take),
+    .pn_wgt_wait_q    (pn_wgt_wait_q),
+    .pn_wgt_take_now  (pn_wgt_take_now),
+    .pn_wgt_take_slot (pn_wgt_take_slot),
+    .pn_wgt_arrive    (pn_wgt_arrive)
 );
 
-// Weight values against a table that applies every reported op as one
-// saturating step, bound into every pn_wgt.
+// Lane invariants, bound into every pn_wgt_lane.
+
+module pn_wgt_lane_chk #(
+    parameter integer H      = 31,
+    parameter integer LOG2N  = 10,
+    parameter integer RING_W = 6,
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
+) (
+    clk,
+    rst_n,
+    pn_wgt_valid_q,
+    pn_wgt_known_q,
+    pn_wgt_row_q,
+    pn_wgt_count_q,
+    pn_wgt_arrive,
+    pn_wgt_ram_ce_p0,
+    pn_wgt_ram_we_p0,
+    pn_wgt_sweep_q
+);
+
+  // verilator lint_off UNUSEDPARAM
+  `include "pn_params.vh"
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer LANE = 1 << LANE_W;
+  localparam integer COUNT_W = UQ_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [LANE-1:0] pn_wgt_valid_q;
+  input logic [LANE-1:0] pn_wgt_known_q;
+  input logic [LANE*LOG2N-1:0] pn_wgt_row_q;
+  input logic [LANE*COUNT_W-1:0] pn_wgt_count_q;
+  input logic [LANE-1:0] pn_wgt_arrive;
+  input logic [SUBBANKS-1:0] pn_wgt_ram_ce_p0;
+  input logic [SUBBANKS-1:0] pn_wgt_ram_we_p0;
+  input logic pn_wgt_sweep_q;
+
+  logic rows_repeat;
+  logic count_over;
+  logic [SUBBANKS-1:0] arrivals_repeat;
+
+  always_comb begin
+    rows_repeat = 1'b0;
+    count_over = 1'b0;
+    arrivals_repeat = '0;
+    for (int e = 0; e < LANE; e++) begin
+      if (pn_wgt_valid_q[e] && !pn_wgt_known_q[e] &&
+          pn_wgt_count_q[e*COUNT_W+:COUNT_W] > COUNT_W'(UQ))
+        count_over = 1'b1;
+      for (int f = e + 1; f < LANE; f++) begin
+        if (pn_wgt_valid_q[e] && pn_wgt_valid_q[f] &&
+            pn_wgt_row_q[e*LOG2N+:LOG2N] == pn_wgt_row_q[f*LOG2N+:LOG2N])
+          rows_repeat = 1'b1;
+        if (pn_wgt_arrive[e] && pn_wgt_arrive[f] &&
+            pn_wgt_row_q[e*LOG2N+:SUB_W] == pn_wgt_row_q[f*LOG2N+:SUB_W])
+          arrivals_repeat[pn_wgt_row_q[e*LOG2N+:SUB_W]] = 1'b1;
+      end
+    end
+  end
+
+  a_rows_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) !rows_repeat);
+
+  a_one_arrival_per_sub_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) arrivals_repeat == '0);
+
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) !count_over);
+
+  a_arrive_waiting :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pn_wgt_arrive & ~(pn_wgt_valid_q & ~pn_wgt_known_q)) == '0);
+
+  a_sweep_writes_all :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pn_wgt_sweep_q |-> (&pn_wgt_ram_ce_p0 && &pn_wgt_ram_we_p0));
+
+  a_sweep_lane_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_wgt_sweep_q |-> pn_wgt_valid_q == '0);
+
+endmodule
+
+bind pn_wgt_lane pn_wgt_lane_chk #(
+    .H     (H),
+    .LOG2N (LOG2N),
+    .RING_W(RING_W),
+    .UQ_W  (UQ_W),
+    .LANE_W(LANE_W)
+) u_pn_wgt_lane_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .pn_wgt_valid_q  (pn_wgt_valid_q),
+    .pn_wgt_known_q  (pn_wgt_known_q),
+    .pn_wgt_row_q    (pn_wgt_row_q),
+    .pn_wgt_count_q  (pn_wgt_count_q),
+    .pn_wgt_arrive   (pn_wgt_arrive),
+    .pn_wgt_ram_ce_p0(pn_wgt_ram_ce_p0),
+    .pn_wgt_ram_we_p0(pn_wgt_ram_we_p0),
+    .pn_wgt_sweep_q  (pn_wgt_sweep_q)
+);
+
+// Weight values against a table that applies every op as one saturating step
+// in the cycle it takes effect, bound into every pn_wgt.
 
 module pn_wgt_value_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 4
 ) (
     clk,
     rst_n,
@@ -180,16 +386,20 @@ module pn_wgt_value_chk #(
     pn_req_row_p0,
     pn_wgt_w_p1,
     pn_wgt_sweep,
-    pn_trn_op_row,
-    pn_trn_op_inc,
-    pn_trn_op_entry,
+    pn_trn_op_row_q,
+    pn_trn_op_inc_q,
+    pn_trn_op_entry_q,
     pn_wgt_op_take,
-    pn_wgt_op_done
+    pn_wgt_take_now,
+    pn_wgt_take_slot,
+    pn_wgt_arrive
 );
 
   // verilator lint_off UNUSEDPARAM
   `include "pn_params.vh"
   // verilator lint_on UNUSEDPARAM
+
+  localparam integer LANE = 1 << LANE_W;
 
   input logic clk;
   input logic rst_n;
@@ -197,11 +407,13 @@ module pn_wgt_value_chk #(
   input logic [2*LOG2N-1:0] pn_req_row_p0;
   input logic [2*ROWW_W-1:0] pn_wgt_w_p1;
   input logic pn_wgt_sweep;
-  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  input logic [2*BANKS-1:0] pn_trn_op_inc;
-  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  input logic [2*BANKS-1:0] pn_trn_op_inc_q;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input logic [2*BANKS-1:0] pn_wgt_op_take;
-  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  input logic [2*BANKS-1:0] pn_wgt_take_now;
+  input logic [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  input logic [BANKS*LANE-1:0] pn_wgt_arrive;
 
   localparam logic [WGT_W-1:0] WGT_MAX = {1'b0, {(WGT_W - 1) {1'b1}}};
   localparam logic [WGT_W-1:0] WGT_MIN = {1'b1, {(WGT_W - 1) {1'b0}}};
@@ -211,8 +423,29 @@ module pn_wgt_value_chk #(
     return (value == WGT_MIN) ? value : value - 1'b1;
   endfunction
 
+  logic [BANKS*UQ-1:0] effect;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [BANKS*LANE*UQ-1:0] deferred_q;
+  // verilator lint_on UNUSEDSIGNAL
+
+  pn_wgt_effect #(
+      .BANKS (BANKS),
+      .UQ_W  (UQ_W),
+      .LANE_W(LANE_W)
+  ) u_effect (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take      (pn_wgt_op_take),
+      .take_now  (pn_wgt_take_now),
+      .take_slot (pn_wgt_take_slot),
+      .take_entry(pn_trn_op_entry_q),
+      .arrive    (pn_wgt_arrive),
+      .effect    (effect),
+      .deferred_q(deferred_q)
+  );
+
   // EXPECTED TABLE
-  // The sweep clears it; ops reported in one cycle apply oldest first.
+  // The sweep clears it; ops that take effect in one cycle apply oldest first.
   localparam integer SLOTS = UQ + 2;
 
   logic [WGT_W-1:0] table_q[BANKS][NROWS];
@@ -232,7 +465,7 @@ module pn_wgt_value_chk #(
         for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
       end
     end else begin
-      // a block sees every op reported before its acceptance cycle
+      // a block sees every op that took effect before its acceptance cycle
       read_q <= pn_req_rvalid_p0;
       for (int s = 0; s < 2; s++) begin
         for (int b = 0; b < BANKS; b++) begin
@@ -241,18 +474,18 @@ module pn_wgt_value_chk #(
       end
 
       for (int b = 0; b < BANKS; b++) begin
-        automatic logic [UQ-1:0] done = pn_wgt_op_done[b*UQ+:UQ];
+        automatic logic [UQ-1:0] done = effect[b*UQ+:UQ];
         automatic logic [1:0] take = pn_wgt_op_take[2*b+:2];
-        automatic logic [UQ_W-1:0] entry0 = pn_trn_op_entry[(2*b)*UQ_W+:UQ_W];
-        automatic logic [UQ_W-1:0] entry1 = pn_trn_op_entry[(2*b+1)*UQ_W+:UQ_W];
-        automatic logic [LOG2N-1:0] row0 = pn_trn_op_row[(2*b)*LOG2N+:LOG2N];
-        automatic logic [LOG2N-1:0] row1 = pn_trn_op_row[(2*b+1)*LOG2N+:LOG2N];
+        automatic logic [UQ_W-1:0] entry0 = pn_trn_op_entry_q[(2*b)*UQ_W+:UQ_W];
+        automatic logic [UQ_W-1:0] entry1 = pn_trn_op_entry_q[(2*b+1)*UQ_W+:UQ_W];
+        automatic logic [LOG2N-1:0] row0 = pn_trn_op_row_q[(2*b)*LOG2N+:LOG2N];
+        automatic logic [LOG2N-1:0] row1 = pn_trn_op_row_q[(2*b+1)*LOG2N+:LOG2N];
         automatic logic [SLOTS-1:0] apply = '0;
         automatic logic [LOG2N-1:0] row[SLOTS];
         automatic logic [SLOTS-1:0] inc;
         automatic logic [WGT_W-1:0] value[SLOTS];
 
-        // reported ops, oldest first
+        // ops taking effect, oldest first
         for (int d = UQ; d >= 1; d--) begin
           automatic logic [UQ_W-1:0] older = next_entry[b] - UQ_W'(d);
           apply[UQ-d] = outstanding[b][older] && done[older];
@@ -261,10 +494,10 @@ module pn_wgt_value_chk #(
         end
         apply[UQ] = take[0] && done[entry0];
         row[UQ] = row0;
-        inc[UQ] = pn_trn_op_inc[2*b];
+        inc[UQ] = pn_trn_op_inc_q[2*b];
         apply[UQ+1] = take[1] && done[entry1];
         row[UQ+1] = row1;
-        inc[UQ+1] = pn_trn_op_inc[2*b+1];
+        inc[UQ+1] = pn_trn_op_inc_q[2*b+1];
 
         // each step starts from the latest value of its row
         for (int k = 0; k < SLOTS; k++) begin
@@ -288,11 +521,11 @@ module pn_wgt_value_chk #(
                            (take[1] ? UQ'(1) << entry1 : '0)) & ~done;
         if (take[0]) begin
           op_row[b][entry0] <= row0;
-          op_inc[b][entry0] <= pn_trn_op_inc[2*b];
+          op_inc[b][entry0] <= pn_trn_op_inc_q[2*b];
         end
         if (take[1]) begin
           op_row[b][entry1] <= row1;
-          op_inc[b][entry1] <= pn_trn_op_inc[2*b+1];
+          op_inc[b][entry1] <= pn_trn_op_inc_q[2*b+1];
         end
       end
     end
@@ -312,17 +545,20 @@ bind pn_wgt pn_wgt_value_chk #(
     .H     (H),
     .LOG2N (LOG2N),
     .RING_W(RING_W),
-    .UQ_W  (UQ_W)
+    .UQ_W  (UQ_W),
+    .LANE_W(LANE_W)
 ) u_pn_wgt_value_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .pn_req_rvalid_p0(pn_req_rvalid_p0),
-    .pn_req_row_p0   (pn_req_row_p0),
-    .pn_wgt_w_p1     (pn_wgt_w_p1),
-    .pn_wgt_sweep    (pn_wgt_sweep),
-    .pn_trn_op_row   (pn_trn_op_row),
-    .pn_trn_op_inc   (pn_trn_op_inc),
-    .pn_trn_op_entry (pn_trn_op_entry),
-    .pn_wgt_op_take  (pn_wgt_op_take),
-    .pn_wgt_op_done  (pn_wgt_op_done)
+    .clk              (clk),
+    .rst_n            (rst_n),
+    .pn_req_rvalid_p0 (pn_req_rvalid_p0),
+    .pn_req_row_p0    (pn_req_row_p0),
+    .pn_wgt_w_p1      (pn_wgt_w_p1),
+    .pn_wgt_sweep     (pn_wgt_sweep),
+    .pn_trn_op_row_q  (pn_trn_op_row_q),
+    .pn_trn_op_inc_q  (pn_trn_op_inc_q),
+    .pn_trn_op_entry_q(pn_trn_op_entry_q),
+    .pn_wgt_op_take   (pn_wgt_op_take),
+    .pn_wgt_take_now  (pn_wgt_take_now),
+    .pn_wgt_take_slot (pn_wgt_take_slot),
+    .pn_wgt_arrive    (pn_wgt_arrive)
 );
