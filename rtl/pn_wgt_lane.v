@@ -122,6 +122,26 @@ module pn_wgt_lane #(
     end
   endfunction
 
+  // at least two bits set, as a tree
+  function two_or_more;
+    input [LANE-1:0] bits;
+    reg [LANE-1:0] any;
+    reg [LANE-1:0] two;
+    integer width;
+    integer k;
+    begin
+      any = bits;
+      two = {LANE{1'b0}};
+      for (width = LANE; width > 1; width = width / 2) begin
+        for (k = 0; k < width / 2; k = k + 1) begin
+          two[k] = two[2*k] | two[2*k+1] | (any[2*k] & any[2*k+1]);
+          any[k] = any[2*k] | any[2*k+1];
+        end
+      end
+      two_or_more = two[0];
+    end
+  endfunction
+
   function [LANE_W-1:0] encode;
     input [LANE-1:0] onehot;
     integer k;
@@ -178,17 +198,21 @@ module pn_wgt_lane #(
   reg [LANE-1:0] pn_wgt_empty_q;  // count is zero
   reg [SUBBANKS*LANE-1:0] pn_wgt_on_sub_q;  // bit b*LANE+e: entry e is in sub-bank b
   reg [UQ-1:0] pn_wgt_wait_bits_q;
+  integer q;
 
   always @* begin
-    pn_wgt_wait_bits_q = {UQ{1'b0}};
     for (e = 0; e < LANE; e = e + 1) begin
       pn_wgt_empty_q[e] = (pn_wgt_count_q[e*COUNT_W+:COUNT_W] == {COUNT_W{1'b0}});
       for (b = 0; b < SUBBANKS; b = b + 1) begin
         pn_wgt_on_sub_q[b*LANE+e] = (pn_wgt_row_q[e*LOG2N+:SUB_W] == b[SUB_W-1:0]);
       end
-      if (pn_wgt_waiting_q[e] & ~pn_wgt_empty_q[e])
-        pn_wgt_wait_bits_q = pn_wgt_wait_bits_q |
-            ({{(UQ - 1) {1'b0}}, 1'b1} << pn_wgt_first_q[e*UQ_W+:UQ_W]);
+    end
+    for (q = 0; q < UQ; q = q + 1) begin
+      pn_wgt_wait_bits_q[q] = 1'b0;
+      for (e = 0; e < LANE; e = e + 1) begin
+        pn_wgt_wait_bits_q[q] = pn_wgt_wait_bits_q[q] | (pn_wgt_waiting_q[e] & ~pn_wgt_empty_q[e] &
+            (pn_wgt_first_q[e*UQ_W+:UQ_W] == q[UQ_W-1:0]));
+      end
     end
   end
 
@@ -260,38 +284,42 @@ module pn_wgt_lane #(
   wire pn_wgt_joinable1_q = |(pn_wgt_op_match1_q & pn_wgt_accept1_q);
   wire pn_wgt_same_row_q = (pn_wgt_op_row1_q == pn_wgt_op_row0_q);
 
-  // VICTIM SEARCH
-  // Op 0 takes the first free entry from the pointer up and op 1 the last one
-  // below it, so the two searches run side by side and differ whenever two
-  // entries are free. The entry of op 1's row is replaced only when no other
-  // entry is free, and op 1 then waits.
-  wire [LANE-1:0] pn_wgt_free_base_q = pn_wgt_free_q & ~pn_wgt_op_match0_q;
-  wire [LANE-1:0] pn_wgt_free_both_q = pn_wgt_free_base_q & ~pn_wgt_op_match1_q;
-  wire [LANE-1:0] pn_wgt_stale_q = pn_wgt_free_both_q & ~pn_wgt_recent_q;
-  wire [LANE-1:0] pn_wgt_pool0_q = (|pn_wgt_stale_q) ? pn_wgt_stale_q :
-      (|pn_wgt_free_both_q) ? pn_wgt_free_both_q : pn_wgt_free_base_q;
-  wire [LANE-1:0] pn_wgt_victim0_q = (|(pn_wgt_pool0_q & pn_wgt_upper_q)) ?
+  // VICTIM CANDIDATES
+  // Two free entries are chosen from registers alone: the first from the
+  // pointer up, preferring entries not recently used, and the second the last
+  // other free entry below the pointer. A free entry may hold an op's row (a
+  // clean weight), and the ops then pass that candidate over. The entry of op
+  // 1's row is replaced only when no other entry is free, and op 1 then waits.
+  wire [LANE-1:0] pn_wgt_stale_q = pn_wgt_free_q & ~pn_wgt_recent_q;
+  wire [LANE-1:0] pn_wgt_pool0_q = (|pn_wgt_stale_q) ? pn_wgt_stale_q : pn_wgt_free_q;
+  wire [LANE-1:0] pn_wgt_cand0_q = (|(pn_wgt_pool0_q & pn_wgt_upper_q)) ?
       lowest(pn_wgt_pool0_q & pn_wgt_upper_q) : lowest(pn_wgt_pool0_q);
-  wire [LANE-1:0] pn_wgt_victim1_q = (|(pn_wgt_free_both_q & ~pn_wgt_upper_q)) ?
-      highest(pn_wgt_free_both_q & ~pn_wgt_upper_q) : highest(pn_wgt_free_both_q);
-  wire pn_wgt_found0_q = |pn_wgt_pool0_q;
-  wire pn_wgt_found1_q = |pn_wgt_free_both_q & (pn_wgt_victim1_q != pn_wgt_victim0_q);
+  wire [LANE-1:0] pn_wgt_pool1_q = pn_wgt_free_q & ~pn_wgt_cand0_q;
+  wire [LANE-1:0] pn_wgt_cand1_q = (|(pn_wgt_pool1_q & ~pn_wgt_upper_q)) ?
+      highest(pn_wgt_pool1_q & ~pn_wgt_upper_q) : highest(pn_wgt_pool1_q);
+  wire pn_wgt_has0_q = |pn_wgt_free_q;
+  wire pn_wgt_has1_q = two_or_more(pn_wgt_free_q);
+  wire pn_wgt_cand0_op0_q = |(pn_wgt_cand0_q & pn_wgt_op_match0_q);
+  wire pn_wgt_cand0_op1_q = |(pn_wgt_cand0_q & pn_wgt_op_match1_q);
 
   // OP TAKE
   wire pn_wgt_take0_q = pn_trn_op_valid_q[0] & ~pn_wgt_sweep_q &
-      (pn_wgt_held0_q | pn_wgt_joinable0_q | (~pn_wgt_hit0_q & pn_wgt_found0_q));
+      (pn_wgt_held0_q | pn_wgt_joinable0_q | (~pn_wgt_hit0_q & pn_wgt_has0_q));
   wire pn_wgt_alloc0_q = pn_wgt_take0_q & ~pn_wgt_hit0_q;
+  wire pn_wgt_room1_q = pn_wgt_alloc0_q ? pn_wgt_has1_q :
+      pn_wgt_has0_q & (~pn_wgt_cand0_op0_q | pn_wgt_has1_q);
   wire pn_wgt_take1_q = pn_trn_op_valid_q[1] & pn_wgt_take0_q &
-      ~(pn_wgt_alloc0_q & |(pn_wgt_op_match1_q & pn_wgt_victim0_q)) &
+      ~(pn_wgt_alloc0_q & pn_wgt_cand0_op1_q & ~pn_wgt_has1_q) &
       (pn_wgt_same_row_q ? (pn_wgt_held0_q | (pn_wgt_inc1_q == pn_wgt_inc0_q)) :
-      (pn_wgt_held1_q | pn_wgt_joinable1_q |
-      (~pn_wgt_hit1_q & (pn_wgt_alloc0_q ? pn_wgt_found1_q : pn_wgt_found0_q))));
+      (pn_wgt_held1_q | pn_wgt_joinable1_q | (~pn_wgt_hit1_q & pn_wgt_room1_q)));
   wire pn_wgt_alloc1_q = pn_wgt_take1_q & ~pn_wgt_same_row_q & ~pn_wgt_hit1_q;
-  wire pn_wgt_merge_new_q = pn_wgt_take1_q & pn_wgt_same_row_q & pn_wgt_alloc0_q;
 
-  wire [LANE-1:0] pn_wgt_victim_op1_q = pn_wgt_alloc0_q ? pn_wgt_victim1_q : pn_wgt_victim0_q;
+  wire [LANE-1:0] pn_wgt_victim0_q = (pn_wgt_cand0_op1_q & pn_wgt_has1_q) ? pn_wgt_cand1_q :
+      pn_wgt_cand0_q;
+  wire [LANE-1:0] pn_wgt_victim1_q = (pn_wgt_alloc0_q | pn_wgt_cand0_op0_q) ? pn_wgt_cand1_q :
+      pn_wgt_cand0_q;
   wire [LANE-1:0] pn_wgt_alloc0_sel_q = {LANE{pn_wgt_alloc0_q}} & pn_wgt_victim0_q;
-  wire [LANE-1:0] pn_wgt_alloc1_sel_q = {LANE{pn_wgt_alloc1_q}} & pn_wgt_victim_op1_q;
+  wire [LANE-1:0] pn_wgt_alloc1_sel_q = {LANE{pn_wgt_alloc1_q}} & pn_wgt_victim1_q;
 
   // held weights step at once, waiting ones count the op
   wire [LANE-1:0] pn_wgt_apply0_q = {LANE{pn_wgt_take0_q}} & pn_wgt_op_match0_q & pn_wgt_known_q;
@@ -304,10 +332,31 @@ module pn_wgt_lane #(
   // TAKE REPORT
   wire [LANE-1:0] pn_wgt_target0_q = pn_wgt_hit0_q ? pn_wgt_op_match0_q : pn_wgt_victim0_q;
   wire [LANE-1:0] pn_wgt_target1_q = pn_wgt_same_row_q ? pn_wgt_target0_q :
-      pn_wgt_hit1_q ? pn_wgt_op_match1_q : pn_wgt_victim_op1_q;
+      pn_wgt_hit1_q ? pn_wgt_op_match1_q : pn_wgt_victim1_q;
 
   assign pn_wgt_take_now = {pn_wgt_take1_q & pn_wgt_held1_q, pn_wgt_take0_q & pn_wgt_held0_q};
   assign pn_wgt_take_slot = {encode(pn_wgt_target1_q), encode(pn_wgt_target0_q)};
+
+  // COUNT UNITS
+  // The counts of the entries the two ops join, with those ops added.
+  reg [COUNT_W-1:0] pn_wgt_count_in0_q;
+  reg [COUNT_W-1:0] pn_wgt_count_in1_q;
+
+  always @* begin
+    pn_wgt_count_in0_q = {COUNT_W{1'b0}};
+    pn_wgt_count_in1_q = {COUNT_W{1'b0}};
+    for (e = 0; e < LANE; e = e + 1) begin
+      pn_wgt_count_in0_q = pn_wgt_count_in0_q | (pn_wgt_count_q[e*COUNT_W+:COUNT_W] &
+          {COUNT_W{pn_wgt_op_match0_q[e]}});
+      pn_wgt_count_in1_q = pn_wgt_count_in1_q | (pn_wgt_count_q[e*COUNT_W+:COUNT_W] &
+          {COUNT_W{pn_wgt_op_match1_q[e]}});
+    end
+  end
+
+  wire pn_wgt_join_both_q = pn_wgt_take1_q & pn_wgt_same_row_q;
+  wire [COUNT_W-1:0] pn_wgt_count0_q = pn_wgt_count_in0_q +
+      {{(COUNT_W - 2) {1'b0}}, pn_wgt_join_both_q, ~pn_wgt_join_both_q};
+  wire [COUNT_W-1:0] pn_wgt_count1_q = pn_wgt_count_in1_q + {{(COUNT_W - 1) {1'b0}}, 1'b1};
 
   // STEP UNITS
   reg [WGT_W-1:0] pn_wgt_step_in0_q;
@@ -329,35 +378,41 @@ module pn_wgt_lane #(
                                          pn_wgt_inc1_q);
 
   // SETTLE UNITS
-  // One entry at most arrives on a sub-bank, because rows in a lane are distinct.
+  // One entry at most arrives on a sub-bank, because rows in a lane are
+  // distinct. An op deferred into an entry whose value arrives in the same
+  // cycle is counted at once.
+  wire pn_wgt_join_arrive0_q = pn_wgt_take0_q & |(pn_wgt_op_match0_q & pn_wgt_arrive_now_q);
+  wire pn_wgt_join_arrive1_q = pn_wgt_take1_q & |(pn_wgt_op_match1_q & pn_wgt_arrive_now_q);
+
   reg [SUBBANKS*WGT_W-1:0] pn_wgt_settled_p1;
   reg [SUBBANKS-1:0] pn_wgt_changed_p1;
-  reg [LANE-1:0] pn_wgt_arrive_sub_q;
+  reg [SUBBANKS*LANE-1:0] pn_wgt_arrive_sub_q;  // bit b*LANE+e: entry e arrives on sub-bank b
+  reg [COUNT_W-1:0] pn_wgt_settle_base_p1;
   reg [COUNT_W-1:0] pn_wgt_settle_count_p1;
   reg pn_wgt_settle_sign_p1;
-  reg pn_wgt_settle_empty_p1;
   reg [1:0] pn_wgt_settle_join_p1;
   reg [WGT_W-1:0] pn_wgt_old_p1;
 
   always @* begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      pn_wgt_arrive_sub_q = pn_wgt_arrive_now_q & pn_wgt_on_sub_q[b*LANE+:LANE];
-      pn_wgt_settle_count_p1 = {COUNT_W{1'b0}};
-      pn_wgt_settle_sign_p1 = |(pn_wgt_arrive_sub_q & pn_wgt_sign_q);
-      pn_wgt_settle_empty_p1 = |(pn_wgt_arrive_sub_q & pn_wgt_empty_q);
-      pn_wgt_settle_join_p1 = {|(pn_wgt_arrive_sub_q & pn_wgt_join1_q),
-                               |(pn_wgt_arrive_sub_q & pn_wgt_join0_q)};
+      pn_wgt_arrive_sub_q[b*LANE+:LANE] = pn_wgt_arrive_now_q & pn_wgt_on_sub_q[b*LANE+:LANE];
+      pn_wgt_settle_base_p1 = {COUNT_W{1'b0}};
       for (e = 0; e < LANE; e = e + 1) begin
-        pn_wgt_settle_count_p1 = pn_wgt_settle_count_p1 |
-            (pn_wgt_count_q[e*COUNT_W+:COUNT_W] & {COUNT_W{pn_wgt_arrive_sub_q[e]}});
+        pn_wgt_settle_base_p1 = pn_wgt_settle_base_p1 |
+            (pn_wgt_count_q[e*COUNT_W+:COUNT_W] & {COUNT_W{pn_wgt_arrive_sub_q[b*LANE+e]}});
       end
-      pn_wgt_settle_count_p1 = pn_wgt_settle_count_p1 +
+      pn_wgt_settle_join_p1 = {
+        pn_wgt_join_arrive1_q & (pn_wgt_op_row1_q[SUB_W-1:0] == b[SUB_W-1:0]),
+        pn_wgt_join_arrive0_q & (pn_wgt_op_row0_q[SUB_W-1:0] == b[SUB_W-1:0])
+      };
+      pn_wgt_settle_count_p1 = pn_wgt_settle_base_p1 +
           {{(COUNT_W - 1) {1'b0}}, pn_wgt_settle_join_p1[0]} +
           {{(COUNT_W - 1) {1'b0}}, pn_wgt_settle_join_p1[1]};
 
       // an entry that held no op takes the sign of the first op joining it
-      if (pn_wgt_settle_empty_p1)
+      if (pn_wgt_settle_base_p1 == {COUNT_W{1'b0}})
         pn_wgt_settle_sign_p1 = pn_wgt_settle_join_p1[0] ? pn_wgt_inc0_q : pn_wgt_inc1_q;
+      else pn_wgt_settle_sign_p1 = |(pn_wgt_arrive_sub_q[b*LANE+:LANE] & pn_wgt_sign_q);
 
       pn_wgt_old_p1 = pn_wgt_ram_rdata_p1[b*WGT_W+:WGT_W];
       pn_wgt_settled_p1[b*WGT_W+:WGT_W] = settle(pn_wgt_old_p1, pn_wgt_settle_sign_p1,
@@ -438,9 +493,10 @@ module pn_wgt_lane #(
   wire pn_wgt_fill0_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use0_p0) & ~|pn_wgt_match0_p0;
   wire pn_wgt_fill1_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use1_p0) & ~|pn_wgt_match1_p0;
   wire pn_wgt_fill_p0 = (pn_wgt_fill0_p0 | pn_wgt_fill1_p0) & ~pn_wgt_alloc0_q &
-      ~pn_wgt_alloc1_q & (|pn_wgt_free_both_q) & ~pn_wgt_sweep_q;
+      ~pn_wgt_alloc1_q & pn_wgt_has0_q & ~pn_wgt_cand0_op0_q & ~pn_wgt_cand0_op1_q &
+      ~pn_wgt_sweep_q;
   wire [LOG2N-1:0] pn_wgt_fill_row_p0 = pn_wgt_fill0_p0 ? pn_wgt_row0_p0 : pn_wgt_row1_p0;
-  wire [LANE-1:0] pn_wgt_fill_sel_p0 = {LANE{pn_wgt_fill_p0}} & pn_wgt_victim0_q;
+  wire [LANE-1:0] pn_wgt_fill_sel_p0 = {LANE{pn_wgt_fill_p0}} & pn_wgt_cand0_q;
   wire [LANE-1:0] pn_wgt_claim_p0 = pn_wgt_alloc0_sel_q | pn_wgt_alloc1_sel_q | pn_wgt_fill_sel_p0;
 
   // NEXT WANTS
@@ -482,16 +538,44 @@ module pn_wgt_lane #(
   wire pn_wgt_alloc_ride1_p0 =
       (pn_req_rvalid_p0[0] & (pn_wgt_op_row1_q == pn_wgt_row0_p0)) |
       (pn_req_rvalid_p0[1] & (pn_wgt_op_row1_q == pn_wgt_row1_p0));
-  wire [COUNT_W-1:0] pn_wgt_new_count_q = {
-    {(COUNT_W - 2) {1'b0}}, pn_wgt_merge_new_q, ~pn_wgt_merge_new_q
-  };
+
+  // Op 0 allocates or a fill loads, never both, so one row source serves them.
+  wire [LOG2N-1:0] pn_wgt_claim_row_p0 = pn_wgt_alloc0_q ? pn_wgt_op_row0_q : pn_wgt_fill_row_p0;
+  wire [LANE-1:0] pn_wgt_row_sel0_p0 = pn_wgt_alloc0_sel_q | pn_wgt_fill_sel_p0;
+
+  // count, sign and first follow the op that claims or joins an entry first
+  wire [LANE-1:0] pn_wgt_by_op0_q = pn_wgt_alloc0_sel_q | pn_wgt_join0_q;
+  wire [LANE-1:0] pn_wgt_by_op1_q = (pn_wgt_alloc1_sel_q | pn_wgt_join1_q) & ~pn_wgt_join0_q;
+  wire [LANE-1:0] pn_wgt_new_first0_q = pn_wgt_alloc0_sel_q | (pn_wgt_join0_q & pn_wgt_empty_q);
+  wire [LANE-1:0] pn_wgt_new_first1_q = pn_wgt_alloc1_sel_q |
+      (pn_wgt_join1_q & ~pn_wgt_join0_q & pn_wgt_empty_q);
 
   genvar g;
 
   generate
     for (g = 0; g < LANE; g = g + 1) begin : g_entry
-      wire [SUB_W-1:0] pn_wgt_sub_q = pn_wgt_row_q[g*LOG2N+:SUB_W];
-      wire [COUNT_W-1:0] pn_wgt_count_now_q = pn_wgt_count_q[g*COUNT_W+:COUNT_W];
+      wire pn_wgt_keep_row_p0 = ~pn_wgt_row_sel0_p0[g] & ~pn_wgt_alloc1_sel_q[g];
+      wire pn_wgt_keep_count_p0 = ~pn_wgt_by_op0_q[g] & ~pn_wgt_by_op1_q[g] & ~pn_wgt_fill_sel_p0[g];
+      wire pn_wgt_keep_first_q = ~pn_wgt_new_first0_q[g] & ~pn_wgt_new_first1_q[g];
+      wire pn_wgt_keep_value_p1 = ~pn_wgt_arrive_now_q[g] & ~pn_wgt_apply0_q[g] &
+          ~pn_wgt_apply1_q[g];
+      wire pn_wgt_step0_sel_q = pn_wgt_apply0_q[g] & ~pn_wgt_apply1_q[g];
+      reg [WGT_W-1:0] pn_wgt_value_next;
+      reg pn_wgt_changed_next;
+      integer sub;
+
+      always @* begin
+        pn_wgt_value_next = (pn_wgt_value_q[g*WGT_W+:WGT_W] & {WGT_W{pn_wgt_keep_value_p1}}) |
+            (pn_wgt_step0_q & {WGT_W{pn_wgt_step0_sel_q}}) |
+            (pn_wgt_step1_q & {WGT_W{pn_wgt_apply1_q[g]}});
+        pn_wgt_changed_next = 1'b0;
+        for (sub = 0; sub < SUBBANKS; sub = sub + 1) begin
+          pn_wgt_changed_next = pn_wgt_changed_next |
+              (pn_wgt_changed_p1[sub] & pn_wgt_arrive_sub_q[sub*LANE+g]);
+          pn_wgt_value_next = pn_wgt_value_next | (pn_wgt_settled_p1[sub*WGT_W+:WGT_W] &
+              {WGT_W{pn_wgt_arrive_sub_q[sub*LANE+g]}});
+        end
+      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -504,7 +588,7 @@ module pn_wgt_lane #(
           pn_wgt_dirty_q[g] <= 1'b0;
         end else if (pn_wgt_arrive_now_q[g]) begin
           pn_wgt_known_q[g] <= 1'b1;
-          pn_wgt_dirty_q[g] <= pn_wgt_changed_p1[pn_wgt_sub_q];
+          pn_wgt_dirty_q[g] <= pn_wgt_changed_next;
         end else if (pn_wgt_held_q[g]) begin
           pn_wgt_dirty_q[g] <= (pn_wgt_dirty_q[g] & ~pn_wgt_written_p0[g]) |
               pn_wgt_apply0_q[g] | pn_wgt_apply1_q[g];
@@ -513,37 +597,21 @@ module pn_wgt_lane #(
 
       // Fields below are written at allocation before any use.
       always @(posedge clk) begin
-        if (pn_wgt_alloc0_sel_q[g]) begin
-          pn_wgt_row_q[g*LOG2N+:LOG2N]       <= pn_wgt_op_row0_q;
-          pn_wgt_sign_q[g]                   <= pn_wgt_inc0_q;
-          pn_wgt_count_q[g*COUNT_W+:COUNT_W] <= pn_wgt_new_count_q;
-          pn_wgt_first_q[g*UQ_W+:UQ_W]       <= pn_wgt_op_entry0_q;
-        end else if (pn_wgt_alloc1_sel_q[g]) begin
-          pn_wgt_row_q[g*LOG2N+:LOG2N]       <= pn_wgt_op_row1_q;
-          pn_wgt_sign_q[g]                   <= pn_wgt_inc1_q;
-          pn_wgt_count_q[g*COUNT_W+:COUNT_W] <= {{(COUNT_W - 1) {1'b0}}, 1'b1};
-          pn_wgt_first_q[g*UQ_W+:UQ_W]       <= pn_wgt_op_entry1_q;
-        end else if (pn_wgt_fill_sel_p0[g]) begin
-          pn_wgt_row_q[g*LOG2N+:LOG2N]       <= pn_wgt_fill_row_p0;
-          pn_wgt_count_q[g*COUNT_W+:COUNT_W] <= {COUNT_W{1'b0}};
-        end else if (pn_wgt_join0_q[g] | pn_wgt_join1_q[g]) begin
-          pn_wgt_count_q[g*COUNT_W+:COUNT_W] <= pn_wgt_count_now_q +
-              {{(COUNT_W - 1) {1'b0}}, pn_wgt_join0_q[g]} +
-              {{(COUNT_W - 1) {1'b0}}, pn_wgt_join1_q[g]};
-          if (pn_wgt_empty_q[g]) begin
-            pn_wgt_sign_q[g] <= pn_wgt_join0_q[g] ? pn_wgt_inc0_q : pn_wgt_inc1_q;
-            pn_wgt_first_q[g*UQ_W+:UQ_W] <= pn_wgt_join0_q[g] ? pn_wgt_op_entry0_q :
-                pn_wgt_op_entry1_q;
-          end
-        end
-
-        if (pn_wgt_arrive_now_q[g]) begin
-          pn_wgt_value_q[g*WGT_W+:WGT_W] <= pn_wgt_settled_p1[pn_wgt_sub_q*WGT_W+:WGT_W];
-        end else if (pn_wgt_apply1_q[g]) begin
-          pn_wgt_value_q[g*WGT_W+:WGT_W] <= pn_wgt_step1_q;
-        end else if (pn_wgt_apply0_q[g]) begin
-          pn_wgt_value_q[g*WGT_W+:WGT_W] <= pn_wgt_step0_q;
-        end
+        pn_wgt_row_q[g*LOG2N+:LOG2N] <=
+            (pn_wgt_claim_row_p0 & {LOG2N{pn_wgt_row_sel0_p0[g]}}) |
+            (pn_wgt_op_row1_q & {LOG2N{pn_wgt_alloc1_sel_q[g]}}) |
+            (pn_wgt_row_q[g*LOG2N+:LOG2N] & {LOG2N{pn_wgt_keep_row_p0}});
+        pn_wgt_count_q[g*COUNT_W+:COUNT_W] <=
+            (pn_wgt_count0_q & {COUNT_W{pn_wgt_by_op0_q[g]}}) |
+            (pn_wgt_count1_q & {COUNT_W{pn_wgt_by_op1_q[g]}}) |
+            (pn_wgt_count_q[g*COUNT_W+:COUNT_W] & {COUNT_W{pn_wgt_keep_count_p0}});
+        pn_wgt_sign_q[g] <= (pn_wgt_inc0_q & pn_wgt_new_first0_q[g]) |
+            (pn_wgt_inc1_q & pn_wgt_new_first1_q[g]) | (pn_wgt_sign_q[g] & pn_wgt_keep_first_q);
+        pn_wgt_first_q[g*UQ_W+:UQ_W] <=
+            (pn_wgt_op_entry0_q & {UQ_W{pn_wgt_new_first0_q[g]}}) |
+            (pn_wgt_op_entry1_q & {UQ_W{pn_wgt_new_first1_q[g]}}) |
+            (pn_wgt_first_q[g*UQ_W+:UQ_W] & {UQ_W{pn_wgt_keep_first_q}});
+        pn_wgt_value_q[g*WGT_W+:WGT_W] <= pn_wgt_value_next;
       end
     end
   endgenerate
@@ -566,9 +634,9 @@ module pn_wgt_lane #(
     end else begin
       pn_wgt_arrive_q <= pn_wgt_arrive_next;
       pn_wgt_recent_q <= pn_wgt_recent_next;
-      if (pn_wgt_alloc1_q) pn_wgt_victim_ptr_q <= encode(pn_wgt_victim_op1_q) + 1'b1;
-      else if (pn_wgt_alloc0_q | pn_wgt_fill_p0)
-        pn_wgt_victim_ptr_q <= encode(pn_wgt_victim0_q) + 1'b1;
+      if (pn_wgt_alloc1_q) pn_wgt_victim_ptr_q <= encode(pn_wgt_victim1_q) + 1'b1;
+      else if (pn_wgt_alloc0_q) pn_wgt_victim_ptr_q <= encode(pn_wgt_victim0_q) + 1'b1;
+      else if (pn_wgt_fill_p0) pn_wgt_victim_ptr_q <= encode(pn_wgt_cand0_q) + 1'b1;
     end
   end
 
