@@ -174,10 +174,8 @@ module pn_wgt_lane #(
   reg [LANE_W-1:0] pn_wgt_victim_ptr_q;
 
   // SUB-BANK STATE
-  reg [SUBBANKS-1:0] pn_wgt_want_valid_q;
   reg [SUBBANKS-1:0] pn_wgt_want_write_q;
-  reg [SUBBANKS*LANE_W-1:0] pn_wgt_want_entry_q;
-  reg [SUBBANKS*SUBROW_W-1:0] pn_wgt_want_row_q;
+  reg [SUBBANKS*LANE-1:0] pn_wgt_want_entry_q;  // one-hot, zero for no access
   reg [SUBBANKS-1:0] pn_wgt_cover_valid_q;  // a held row whose prediction reads the lane serves
   reg [SUBBANKS*LANE_W-1:0] pn_wgt_cover_entry_q;
   reg [SUBBANKS*SUBROW_W-1:0] pn_wgt_cover_row_q;
@@ -442,8 +440,12 @@ module pn_wgt_lane #(
     pn_wgt_written_p0 = {LANE{1'b0}};
     pn_wgt_issued_p0  = {LANE{1'b0}};
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      pn_wgt_want_onehot_q = decode(pn_wgt_want_entry_q[b*LANE_W+:LANE_W]);
-      pn_wgt_want_row_sel_q = pn_wgt_want_row_q[b*SUBROW_W+:SUBROW_W];
+      pn_wgt_want_onehot_q = pn_wgt_want_entry_q[b*LANE+:LANE];
+      pn_wgt_want_row_sel_q = {SUBROW_W{1'b0}};
+      for (e = 0; e < LANE; e = e + 1) begin
+        pn_wgt_want_row_sel_q = pn_wgt_want_row_sel_q |
+            (pn_wgt_row_q[e*LOG2N+SUB_W+:SUBROW_W] & {SUBROW_W{pn_wgt_want_onehot_q[e]}});
+      end
       pn_wgt_use0_p0[b] = pn_req_rvalid_p0[0] & (pn_wgt_row0_p0[SUB_W-1:0] == b[SUB_W-1:0]);
       pn_wgt_use1_p0[b] = pn_req_rvalid_p0[1] & (pn_wgt_row1_p0[SUB_W-1:0] == b[SUB_W-1:0]);
       pn_wgt_busy_p0[b] = pn_wgt_use0_p0[b] | pn_wgt_use1_p0[b];
@@ -454,7 +456,7 @@ module pn_wgt_lane #(
       // sub-bank is free for the lane's own access.
       pn_wgt_covered_p0[b] = pn_wgt_busy_p0[b] & pn_wgt_cover_valid_q[b] &
           (pn_wgt_predict_p0 == pn_wgt_cover_row_q[b*SUBROW_W+:SUBROW_W]);
-      pn_wgt_want_live_p0[b] = pn_wgt_want_valid_q[b] & (pn_wgt_want_write_q[b] ?
+      pn_wgt_want_live_p0[b] = (pn_wgt_want_write_q[b] ?
           |(pn_wgt_want_onehot_q & pn_wgt_dirty_q) :
           |(pn_wgt_want_onehot_q & pn_wgt_waiting_q & ~pn_wgt_arrive_q));
       pn_wgt_lane_go_p0[b] = pn_wgt_want_live_p0[b] & ~pn_wgt_sweep_q &
@@ -502,14 +504,11 @@ module pn_wgt_lane #(
   // NEXT WANTS
   // The access served this cycle and the reads that ride a prediction read are
   // passed over, because their entries change state only at the edge.
-  reg [SUBBANKS-1:0] pn_wgt_want_valid_next;
   reg [SUBBANKS-1:0] pn_wgt_want_write_next;
-  reg [SUBBANKS*LANE_W-1:0] pn_wgt_want_entry_next;
-  reg [SUBBANKS*SUBROW_W-1:0] pn_wgt_want_row_next;
+  reg [SUBBANKS*LANE-1:0] pn_wgt_want_entry_next;
   reg [LANE-1:0] pn_wgt_reads_p0;
   reg [LANE-1:0] pn_wgt_writes_p0;
   reg [LANE-1:0] pn_wgt_pick_p0;
-  reg [SUBROW_W-1:0] pn_wgt_pick_row_p0;
 
   always @* begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
@@ -518,14 +517,7 @@ module pn_wgt_lane #(
       pn_wgt_writes_p0 = pn_wgt_dirty_q & ~pn_wgt_written_p0 & pn_wgt_on_sub_q[b*LANE+:LANE];
       pn_wgt_want_write_next[b] = ~|pn_wgt_reads_p0;
       pn_wgt_pick_p0 = lowest(pn_wgt_want_write_next[b] ? pn_wgt_writes_p0 : pn_wgt_reads_p0);
-      pn_wgt_want_valid_next[b] = |pn_wgt_pick_p0;
-      pn_wgt_want_entry_next[b*LANE_W+:LANE_W] = encode(pn_wgt_pick_p0);
-      pn_wgt_pick_row_p0 = {SUBROW_W{1'b0}};
-      for (e = 0; e < LANE; e = e + 1) begin
-        pn_wgt_pick_row_p0 = pn_wgt_pick_row_p0 |
-            (pn_wgt_row_q[e*LOG2N+SUB_W+:SUBROW_W] & {SUBROW_W{pn_wgt_pick_p0[e]}});
-      end
-      pn_wgt_want_row_next[b*SUBROW_W+:SUBROW_W] = pn_wgt_pick_row_p0;
+      pn_wgt_want_entry_next[b*LANE+:LANE] = pn_wgt_pick_p0;
     end
   end
 
@@ -643,17 +635,12 @@ module pn_wgt_lane #(
   // WANT REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pn_wgt_want_valid_q <= {SUBBANKS{1'b0}};
       pn_wgt_want_write_q <= {SUBBANKS{1'b0}};
+      pn_wgt_want_entry_q <= {(SUBBANKS * LANE) {1'b0}};
     end else begin
-      pn_wgt_want_valid_q <= pn_wgt_want_valid_next;
       pn_wgt_want_write_q <= pn_wgt_want_write_next;
+      pn_wgt_want_entry_q <= pn_wgt_want_entry_next;
     end
-  end
-
-  always @(posedge clk) begin
-    pn_wgt_want_entry_q <= pn_wgt_want_entry_next;
-    pn_wgt_want_row_q   <= pn_wgt_want_row_next;
   end
 
   // COVER REGISTERS
