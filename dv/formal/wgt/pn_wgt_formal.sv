@@ -4,7 +4,7 @@ module pn_wgt_formal #(
     parameter integer LOG2N        = 3,
     parameter integer RING_W       = 3,
     parameter integer UQ_W         = 2,
-    parameter integer LANE_ENTRIES = 2
+    parameter integer LANE_W       = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,12 +25,17 @@ module pn_wgt_formal #(
   localparam integer SUBROW_W = LOG2N - SUB_W;
   localparam integer SUBROWS = 1 << SUBROW_W;
   localparam integer UQ = 1 << UQ_W;
+  localparam integer LANE = 1 << LANE_W;
   localparam [WGT_W-1:0] WGT_MAX = 8'h7f;
   localparam [WGT_W-1:0] WGT_MIN = 8'h80;
 
   wire [15:0] weight_p1;
   wire [1:0] op_take;
-  wire [UQ-1:0] op_done;
+  wire [UQ-1:0] wait_q;
+  wire [1:0] take_now;
+  wire [2*LANE_W-1:0] take_slot;
+  wire [LANE-1:0] arrive;
+  reg [UQ-1:0] op_done;  // ops that take effect this cycle
   wire [3:0] ram_ce_p0;
   wire [3:0] ram_we_p0;
   wire [4*SUBROW_W-1:0] ram_addr_p0;
@@ -42,26 +47,29 @@ module pn_wgt_formal #(
       .LOG2N(LOG2N),
       .RING_W(RING_W),
       .UQ_W(UQ_W),
-      .LANE_ENTRIES(LANE_ENTRIES)
+      .LANE_W(LANE_W)
   ) u_lane (
       .clk(clk),
       .rst_n(rst_n),
-      .sweep_q(1'b0),
-      .sweep_row_q({SUBROW_W{1'b0}}),
-      .rvalid_p0(rvalid_p0),
-      .row_p0(row_p0),
-      .weight_p1(weight_p1),
-      .op_valid(op_valid),
-      .op_row(op_row),
-      .op_inc(op_inc),
-      .op_entry(op_entry),
-      .op_take(op_take),
-      .op_done(op_done),
-      .ram_ce_p0(ram_ce_p0),
-      .ram_we_p0(ram_we_p0),
-      .ram_addr_p0(ram_addr_p0),
-      .ram_wdata_p0(ram_wdata_p0),
-      .ram_rdata_p1(ram_rdata_p1)
+      .pn_wgt_sweep_q(1'b0),
+      .pn_wgt_sweep_row_q({SUBROW_W{1'b0}}),
+      .pn_req_rvalid_p0(rvalid_p0),
+      .pn_req_row_p0(row_p0),
+      .pn_wgt_weight_p1(weight_p1),
+      .pn_trn_op_valid_q(op_valid),
+      .pn_trn_op_row_q(op_row),
+      .pn_trn_op_inc_q(op_inc),
+      .pn_trn_op_entry_q(op_entry),
+      .pn_wgt_op_take(op_take),
+      .pn_wgt_wait_q(wait_q),
+      .pn_wgt_take_now(take_now),
+      .pn_wgt_take_slot(take_slot),
+      .pn_wgt_arrive(arrive),
+      .pn_wgt_ram_ce_p0(ram_ce_p0),
+      .pn_wgt_ram_we_p0(ram_we_p0),
+      .pn_wgt_ram_addr_p0(ram_addr_p0),
+      .pn_wgt_ram_wdata_p0(ram_wdata_p0),
+      .pn_wgt_ram_rdata_p1(ram_rdata_p1)
   );
 
   // RESET
@@ -155,6 +163,42 @@ module pn_wgt_formal #(
     end
   end
 
+  // TAKE EFFECT
+  // Rebuilt from the report: an op taken on a held weight takes effect at
+  // once, a deferred op when its lane entry's old value arrives.
+  reg [UQ-1:0] deferred_q[0:LANE-1];
+  reg [UQ-1:0] deferred_next[0:LANE-1];
+  integer slot;
+
+  always @(*) begin
+    op_done = {UQ{1'b0}};
+    for (slot = 0; slot < LANE; slot = slot + 1) deferred_next[slot] = deferred_q[slot];
+    if (op_take[0] && take_now[0]) op_done = op_done | ({{(UQ - 1) {1'b0}}, 1'b1} << entry0);
+    if (op_take[0] && !take_now[0])
+      deferred_next[take_slot[0+:LANE_W]] = deferred_next[take_slot[0+:LANE_W]] |
+          ({{(UQ - 1) {1'b0}}, 1'b1} << entry0);
+    if (op_take[1] && take_now[1]) op_done = op_done | ({{(UQ - 1) {1'b0}}, 1'b1} << entry1);
+    if (op_take[1] && !take_now[1])
+      deferred_next[take_slot[LANE_W+:LANE_W]] = deferred_next[take_slot[LANE_W+:LANE_W]] |
+          ({{(UQ - 1) {1'b0}}, 1'b1} << entry1);
+    for (slot = 0; slot < LANE; slot = slot + 1) begin
+      if (arrive[slot]) begin
+        op_done = op_done | deferred_next[slot];
+        deferred_next[slot] = {UQ{1'b0}};
+      end
+    end
+  end
+
+  genvar clear_slot;
+  generate
+    for (clear_slot = 0; clear_slot < LANE; clear_slot = clear_slot + 1) begin : g_deferred
+      always @(posedge clk) begin
+        if (!rst_n) deferred_q[clear_slot] <= {UQ{1'b0}};
+        else deferred_q[clear_slot] <= deferred_next[clear_slot];
+      end
+    end
+  endgenerate
+
   // TRACKED WEIGHT
   // Ops reported in one cycle apply oldest first, each one saturating step.
   function automatic [WGT_W-1:0] step(input [WGT_W-1:0] value, input inc);
@@ -185,6 +229,28 @@ module pn_wgt_formal #(
     else weight_q <= weight_next;
   end
 
+  // WAIT BITS
+  // The oldest deferred op of every lane entry, counted from the next op taken.
+  reg [UQ-1:0] wait_expect;
+  reg [UQ_W-1:0] wait_older;
+  reg wait_found;
+  integer wait_slot;
+  integer wait_age;
+
+  always @(*) begin
+    wait_expect = {UQ{1'b0}};
+    for (wait_slot = 0; wait_slot < LANE; wait_slot = wait_slot + 1) begin
+      wait_found = 1'b0;
+      for (wait_age = UQ; wait_age >= 1; wait_age = wait_age - 1) begin
+        wait_older = next_entry - wait_age[UQ_W-1:0];
+        if (!wait_found && deferred_q[wait_slot][wait_older]) begin
+          wait_expect[wait_older] = 1'b1;
+          wait_found = 1'b1;
+        end
+      end
+    end
+  end
+
   // CHECKS
   reg [1:0] read_tracked_q;
   reg [WGT_W-1:0] read_expect_q;
@@ -206,6 +272,7 @@ module pn_wgt_formal #(
       if (read_tracked_q[0]) assert (weight_p1[0+:WGT_W] == read_expect_q);
       if (read_tracked_q[1]) assert (weight_p1[WGT_W+:WGT_W] == read_expect_q);
       if (tracked_write) assert (tracked_wdata == weight_q);
+      assert (wait_q == wait_expect);
     end
   end
 
