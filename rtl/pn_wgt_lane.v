@@ -285,16 +285,21 @@ module pn_wgt_lane #(
   // VICTIM CANDIDATES
   // Two free entries are chosen from registers alone: the first from the
   // pointer up, preferring entries not recently used, and the second the last
-  // other free entry below the pointer. A free entry may hold an op's row (a
-  // clean weight), and the ops then pass that candidate over. The entry of op
-  // 1's row is replaced only when no other entry is free, and op 1 then waits.
+  // free entry before the pointer, or the first from the pointer up when that
+  // is the first candidate. The three searches run side by side. A free entry
+  // may hold an op's row (a clean weight), and the ops then pass that
+  // candidate over. The entry of op 1's row is replaced only when no other
+  // entry is free, and op 1 then waits.
   wire [LANE-1:0] pn_wgt_stale_q = pn_wgt_free_q & ~pn_wgt_recent_q;
   wire [LANE-1:0] pn_wgt_pool0_q = (|pn_wgt_stale_q) ? pn_wgt_stale_q : pn_wgt_free_q;
   wire [LANE-1:0] pn_wgt_cand0_q = (|(pn_wgt_pool0_q & pn_wgt_upper_q)) ?
       lowest(pn_wgt_pool0_q & pn_wgt_upper_q) : lowest(pn_wgt_pool0_q);
-  wire [LANE-1:0] pn_wgt_pool1_q = pn_wgt_free_q & ~pn_wgt_cand0_q;
-  wire [LANE-1:0] pn_wgt_cand1_q = (|(pn_wgt_pool1_q & ~pn_wgt_upper_q)) ?
-      highest(pn_wgt_pool1_q & ~pn_wgt_upper_q) : highest(pn_wgt_pool1_q);
+  wire [LANE-1:0] pn_wgt_first_free_q = (|(pn_wgt_free_q & pn_wgt_upper_q)) ?
+      lowest(pn_wgt_free_q & pn_wgt_upper_q) : lowest(pn_wgt_free_q);
+  wire [LANE-1:0] pn_wgt_last_free_q = (|(pn_wgt_free_q & ~pn_wgt_upper_q)) ?
+      highest(pn_wgt_free_q & ~pn_wgt_upper_q) : highest(pn_wgt_free_q);
+  wire [LANE-1:0] pn_wgt_cand1_q = (|(pn_wgt_last_free_q & pn_wgt_cand0_q)) ?
+      pn_wgt_first_free_q : pn_wgt_last_free_q;
   wire pn_wgt_has0_q = |pn_wgt_free_q;
   wire pn_wgt_has1_q = two_or_more(pn_wgt_free_q);
   wire pn_wgt_cand0_op0_q = |(pn_wgt_cand0_q & pn_wgt_op_match0_q);
@@ -648,11 +653,14 @@ module pn_wgt_lane #(
   // an entry that is given another row in the same cycle.
   reg [SUBBANKS-1:0] pn_wgt_cover_set_p0;
   reg [SUBBANKS-1:0] pn_wgt_cover_lost_p0;
+  reg [SUBBANKS-1:0] pn_wgt_cover_hit_p0;
 
   always @* begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       pn_wgt_cover_lost_p0[b] = |(pn_wgt_claim_p0 &
           decode(pn_wgt_cover_entry_q[b*LANE_W+:LANE_W]));
+      pn_wgt_cover_hit_p0[b] = (pn_wgt_use0_p0[b] & pn_wgt_forward_hit_p0[0]) |
+          (pn_wgt_use1_p0[b] & pn_wgt_forward_hit_p0[1]);
       pn_wgt_cover_set_p0[b] =
           (pn_wgt_use0_p0[b] & |(pn_wgt_match0_p0 & pn_wgt_known_q & ~pn_wgt_claim_p0)) |
           (pn_wgt_use1_p0[b] & |(pn_wgt_match1_p0 & pn_wgt_known_q & ~pn_wgt_claim_p0));
@@ -663,13 +671,16 @@ module pn_wgt_lane #(
     if (!rst_n) begin
       pn_wgt_cover_valid_q <= {SUBBANKS{1'b0}};
     end else begin
-      pn_wgt_cover_valid_q <= (pn_wgt_cover_valid_q & ~pn_wgt_cover_lost_p0) | pn_wgt_cover_set_p0;
+      pn_wgt_cover_valid_q <= (pn_wgt_cover_valid_q & ~pn_wgt_cover_lost_p0 & ~pn_wgt_cover_hit_p0) |
+          pn_wgt_cover_set_p0;
     end
   end
 
+  // Entry and row load on every forward hit of the sub-bank; only the valid
+  // bit waits for the claim check, which keeps the claim off their enables.
   always @(posedge clk) begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      if (pn_wgt_cover_set_p0[b]) begin
+      if (pn_wgt_cover_hit_p0[b]) begin
         if (pn_wgt_use0_p0[b]) begin
           pn_wgt_cover_entry_q[b*LANE_W+:LANE_W] <= encode(pn_wgt_match0_p0);
           pn_wgt_cover_row_q[b*SUBROW_W+:SUBROW_W] <= pn_wgt_row0_p0[LOG2N-1:SUB_W];
