@@ -122,6 +122,24 @@ module pn_wgt_lane #(
     end
   endfunction
 
+  // first set bit from the pointer up, wrapping round
+  function [LANE-1:0] first_from;
+    input [LANE-1:0] bits;
+    input [LANE-1:0] upper;
+    begin
+      first_from = (|(bits & upper)) ? lowest(bits & upper) : lowest(bits);
+    end
+  endfunction
+
+  // last set bit below the pointer, wrapping round
+  function [LANE-1:0] last_before;
+    input [LANE-1:0] bits;
+    input [LANE-1:0] upper;
+    begin
+      last_before = (|(bits & ~upper)) ? highest(bits & ~upper) : highest(bits);
+    end
+  endfunction
+
   // at least two bits set, as a tree
   function two_or_more;
     input [LANE-1:0] bits;
@@ -292,12 +310,9 @@ module pn_wgt_lane #(
   // entry is free, and op 1 then waits.
   wire [LANE-1:0] pn_wgt_stale_q = pn_wgt_free_q & ~pn_wgt_recent_q;
   wire [LANE-1:0] pn_wgt_pool0_q = (|pn_wgt_stale_q) ? pn_wgt_stale_q : pn_wgt_free_q;
-  wire [LANE-1:0] pn_wgt_cand0_q = (|(pn_wgt_pool0_q & pn_wgt_upper_q)) ?
-      lowest(pn_wgt_pool0_q & pn_wgt_upper_q) : lowest(pn_wgt_pool0_q);
-  wire [LANE-1:0] pn_wgt_first_free_q = (|(pn_wgt_free_q & pn_wgt_upper_q)) ?
-      lowest(pn_wgt_free_q & pn_wgt_upper_q) : lowest(pn_wgt_free_q);
-  wire [LANE-1:0] pn_wgt_last_free_q = (|(pn_wgt_free_q & ~pn_wgt_upper_q)) ?
-      highest(pn_wgt_free_q & ~pn_wgt_upper_q) : highest(pn_wgt_free_q);
+  wire [LANE-1:0] pn_wgt_cand0_q = first_from(pn_wgt_pool0_q, pn_wgt_upper_q);
+  wire [LANE-1:0] pn_wgt_first_free_q = first_from(pn_wgt_free_q, pn_wgt_upper_q);
+  wire [LANE-1:0] pn_wgt_last_free_q = last_before(pn_wgt_free_q, pn_wgt_upper_q);
   wire [LANE-1:0] pn_wgt_cand1_q = (|(pn_wgt_last_free_q & pn_wgt_cand0_q)) ?
       pn_wgt_first_free_q : pn_wgt_last_free_q;
   wire pn_wgt_has0_q = |pn_wgt_free_q;
@@ -337,7 +352,7 @@ module pn_wgt_lane #(
   wire [LANE-1:0] pn_wgt_target1_q = pn_wgt_same_row_q ? pn_wgt_target0_q :
       pn_wgt_hit1_q ? pn_wgt_op_match1_q : pn_wgt_victim1_q;
 
-  assign pn_wgt_take_now = {pn_wgt_take1_q & pn_wgt_held1_q, pn_wgt_take0_q & pn_wgt_held0_q};
+  assign pn_wgt_take_now  = {pn_wgt_take1_q & pn_wgt_held1_q, pn_wgt_take0_q & pn_wgt_held0_q};
   assign pn_wgt_take_slot = {encode(pn_wgt_target1_q), encode(pn_wgt_target0_q)};
 
   // COUNT UNITS
@@ -377,8 +392,9 @@ module pn_wgt_lane #(
   end
 
   wire [WGT_W-1:0] pn_wgt_step0_q = step(pn_wgt_step_in0_q, pn_wgt_inc0_q);
-  wire [WGT_W-1:0] pn_wgt_step1_q = step(pn_wgt_same_row_q ? pn_wgt_step0_q : pn_wgt_step_in1_q,
-                                         pn_wgt_inc1_q);
+  // step unit 1 continues from step unit 0 when both ops hit one weight
+  wire [WGT_W-1:0] pn_wgt_step_base1_q = pn_wgt_same_row_q ? pn_wgt_step0_q : pn_wgt_step_in1_q;
+  wire [WGT_W-1:0] pn_wgt_step1_q = step(pn_wgt_step_base1_q, pn_wgt_inc1_q);
 
   // SETTLE UNITS
   // One entry at most arrives on a sub-bank, because rows in a lane are
@@ -418,8 +434,8 @@ module pn_wgt_lane #(
       else pn_wgt_settle_sign_p1 = |(pn_wgt_arrive_sub_q[b*LANE+:LANE] & pn_wgt_sign_q);
 
       pn_wgt_old_p1 = pn_wgt_ram_rdata_p1[b*WGT_W+:WGT_W];
-      pn_wgt_settled_p1[b*WGT_W+:WGT_W] = settle(pn_wgt_old_p1, pn_wgt_settle_sign_p1,
-                                                 pn_wgt_settle_count_p1);
+      pn_wgt_settled_p1[b*WGT_W+:WGT_W] =
+          settle(pn_wgt_old_p1, pn_wgt_settle_sign_p1, pn_wgt_settle_count_p1);
       pn_wgt_changed_p1[b] = (pn_wgt_settle_count_p1 != {COUNT_W{1'b0}}) &
           (pn_wgt_old_p1 != (pn_wgt_settle_sign_p1 ? WGT_MAX : WGT_MIN));
     end
@@ -445,7 +461,7 @@ module pn_wgt_lane #(
     pn_wgt_written_p0 = {LANE{1'b0}};
     pn_wgt_issued_p0  = {LANE{1'b0}};
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      pn_wgt_want_onehot_q = pn_wgt_want_entry_q[b*LANE+:LANE];
+      pn_wgt_want_onehot_q  = pn_wgt_want_entry_q[b*LANE+:LANE];
       pn_wgt_want_row_sel_q = {SUBROW_W{1'b0}};
       for (e = 0; e < LANE; e = e + 1) begin
         pn_wgt_want_row_sel_q = pn_wgt_want_row_sel_q |
@@ -495,8 +511,7 @@ module pn_wgt_lane #(
   // A lane access blocked by prediction reads of a row the lane does not hold
   // loads that row into a free entry from the read itself. The row then becomes
   // the sub-bank's cover, and its next prediction read frees the sub-bank.
-  wire [SUBBANKS-1:0] pn_wgt_blocked_p0 = pn_wgt_want_live_p0 & pn_wgt_busy_p0 &
-      ~pn_wgt_served_p0;
+  wire [SUBBANKS-1:0] pn_wgt_blocked_p0 = pn_wgt_want_live_p0 & pn_wgt_busy_p0 & ~pn_wgt_served_p0;
   wire pn_wgt_fill0_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use0_p0) & ~|pn_wgt_match0_p0;
   wire pn_wgt_fill1_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use1_p0) & ~|pn_wgt_match1_p0;
   wire pn_wgt_fill_p0 = (pn_wgt_fill0_p0 | pn_wgt_fill1_p0) & ~pn_wgt_alloc0_q &
@@ -657,8 +672,7 @@ module pn_wgt_lane #(
 
   always @* begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
-      pn_wgt_cover_lost_p0[b] = |(pn_wgt_claim_p0 &
-          decode(pn_wgt_cover_entry_q[b*LANE_W+:LANE_W]));
+      pn_wgt_cover_lost_p0[b] = |(pn_wgt_claim_p0 & decode(pn_wgt_cover_entry_q[b*LANE_W+:LANE_W]));
       pn_wgt_cover_hit_p0[b] = (pn_wgt_use0_p0[b] & pn_wgt_forward_hit_p0[0]) |
           (pn_wgt_use1_p0[b] & pn_wgt_forward_hit_p0[1]);
       pn_wgt_cover_set_p0[b] =
@@ -682,10 +696,10 @@ module pn_wgt_lane #(
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       if (pn_wgt_cover_hit_p0[b]) begin
         if (pn_wgt_use0_p0[b]) begin
-          pn_wgt_cover_entry_q[b*LANE_W+:LANE_W] <= encode(pn_wgt_match0_p0);
+          pn_wgt_cover_entry_q[b*LANE_W+:LANE_W]   <= encode(pn_wgt_match0_p0);
           pn_wgt_cover_row_q[b*SUBROW_W+:SUBROW_W] <= pn_wgt_row0_p0[LOG2N-1:SUB_W];
         end else begin
-          pn_wgt_cover_entry_q[b*LANE_W+:LANE_W] <= encode(pn_wgt_match1_p0);
+          pn_wgt_cover_entry_q[b*LANE_W+:LANE_W]   <= encode(pn_wgt_match1_p0);
           pn_wgt_cover_row_q[b*SUBROW_W+:SUBROW_W] <= pn_wgt_row1_p0[LOG2N-1:SUB_W];
         end
       end

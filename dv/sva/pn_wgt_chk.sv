@@ -7,14 +7,14 @@ module pn_wgt_effect #(
     parameter integer UQ_W   = 4,
     parameter integer LANE_W = 4
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
-    input  logic [             2*BANKS-1:0] take,
-    input  logic [             2*BANKS-1:0] take_now,
-    input  logic [      2*BANKS*LANE_W-1:0] take_slot,
-    input  logic [        2*BANKS*UQ_W-1:0] take_entry,
-    input  logic [ BANKS*(1<<LANE_W)-1:0] arrive,
-    output logic [    BANKS*(1<<UQ_W)-1:0] effect,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic [                    2*BANKS-1:0] take,
+    input  logic [                    2*BANKS-1:0] take_now,
+    input  logic [             2*BANKS*LANE_W-1:0] take_slot,
+    input  logic [               2*BANKS*UQ_W-1:0] take_entry,
+    input  logic [          BANKS*(1<<LANE_W)-1:0] arrive,
+    output logic [            BANKS*(1<<UQ_W)-1:0] effect,
     output logic [BANKS*(1<<LANE_W)*(1<<UQ_W)-1:0] deferred_q
 );
   localparam integer UQ = 1 << UQ_W;
@@ -460,7 +460,7 @@ module pn_wgt_value_chk #(
     if (!rst_n) begin
       read_q <= '0;
       for (int b = 0; b < BANKS; b++) begin
-        next_entry[b] <= '0;
+        next_entry[b]  <= '0;
         outstanding[b] <= '0;
         for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
       end
@@ -489,8 +489,8 @@ module pn_wgt_value_chk #(
         for (int d = UQ; d >= 1; d--) begin
           automatic logic [UQ_W-1:0] older = next_entry[b] - UQ_W'(d);
           apply[UQ-d] = outstanding[b][older] && done[older];
-          row[UQ-d] = op_row[b][older];
-          inc[UQ-d] = op_inc[b][older];
+          row[UQ-d]   = op_row[b][older];
+          inc[UQ-d]   = op_inc[b][older];
         end
         apply[UQ] = take[0] && done[entry0];
         row[UQ] = row0;

@@ -1,10 +1,10 @@
 // Weight lane with modelled sub-banks against one saturating weight.
 module pn_wgt_formal #(
-    parameter integer H            = 3,
-    parameter integer LOG2N        = 3,
-    parameter integer RING_W       = 3,
-    parameter integer UQ_W         = 2,
-    parameter integer LANE_W       = 1
+    parameter integer H      = 3,
+    parameter integer LOG2N  = 3,
+    parameter integer RING_W = 3,
+    parameter integer UQ_W   = 2,
+    parameter integer LANE_W = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -93,8 +93,7 @@ module pn_wgt_formal #(
   generate
     for (s = 0; s < SUBBANKS; s = s + 1) begin : g_sub
       wire [SUBROW_W-1:0] addr = ram_addr_p0[s*SUBROW_W+:SUBROW_W];
-      wire tracked_word = (tracked_row[SUB_W-1:0] == s) &&
-          (tracked_row[LOG2N-1:SUB_W] == addr);
+      wire tracked_word = (tracked_row[SUB_W-1:0] == s) && (tracked_row[LOG2N-1:SUB_W] == addr);
       integer r;
 
       always @(posedge clk) begin

@@ -373,8 +373,8 @@ module tb_wgt;
       end
       checks++;
       if (pn_wgt_wait_q[j*UQ+:UQ] !== expect_wait)
-        fail($sformatf("lane %0d: wait bits %b, expected %b", j, pn_wgt_wait_q[j*UQ+:UQ],
-                       expect_wait));
+        fail($sformatf(
+             "lane %0d: wait bits %b, expected %b", j, pn_wgt_wait_q[j*UQ+:UQ], expect_wait));
     end
 
     // takes: at once, or deferred into a lane entry
@@ -390,15 +390,20 @@ module tb_wgt;
             effect_j.push_back(j);
             effect_q.push_back(q);
           end else begin
-            if (queue.slot_busy(j, e) &&
-                (queue.deferred_row[j][e] != queue.row[q][j] || queue.deferred_inc[j][e] != queue.inc[q][j]))
-              fail($sformatf("lane %0d defers entry %0d into lane entry %0d of another row or sign",
-                             j, q, e));
+            bit busy = queue.slot_busy(j, e);
+            bit alike = queue.deferred_row[j][e] == queue.row[q][j] &&
+                queue.deferred_inc[j][e] == queue.inc[q][j];
+            if (busy && !alike)
+              fail($sformatf(
+                   "lane %0d defers entry %0d into lane entry %0d of another row or sign", j, q, e
+                   ));
             for (int other = 0; other < LANE; other++) begin
-              if (other != e && queue.slot_busy(j, other) && queue.deferred_row[j][other] == queue.row[q][j])
-                fail($sformatf("lane %0d defers row %0d into two lane entries", j, queue.row[q][j]));
+              bit twin = other != e && queue.slot_busy(j, other);
+              if (twin && queue.deferred_row[j][other] == queue.row[q][j])
+                fail($sformatf("lane %0d defers row %0d into two lane entries", j, queue.row[q][j]
+                     ));
             end
-            queue.deferred[j][e][q] = 1'b1;
+            queue.deferred[j][e][q]  = 1'b1;
             queue.deferred_row[j][e] = queue.row[q][j];
             queue.deferred_inc[j][e] = queue.inc[q][j];
           end
@@ -434,8 +439,13 @@ module tb_wgt;
         for (int older = 0; older < age; older++) begin
           int p = queue.entry_at(older);
           if (!queue.done[p][j] && queue.row[p][j] == queue.row[q][j])
-            fail($sformatf("lane %0d: entry %0d takes effect before older entry %0d on row %0d", j,
-                           q, p, queue.row[q][j]));
+            fail($sformatf(
+                 "lane %0d: entry %0d takes effect before older entry %0d on row %0d",
+                 j,
+                 q,
+                 p,
+                 queue.row[q][j]
+                 ));
         end
         model.apply(j, queue.row[q][j], queue.inc[q][j]);
         queue.done[q][j] = 1'b1;
@@ -596,8 +606,8 @@ module tb_wgt;
     run_cycles(program_cycles);
     $display(
         "program: %0d stall cycles in %0d, %0d lane entries, %0d.%0d branches a cycle, %0d%% train, bodies up to %0d",
-        stall_cycles, program_cycles, LANE, program_rate / 10, program_rate % 10,
-        program_train, body_max);
+        stall_cycles, program_cycles, LANE, program_rate / 10, program_rate % 10, program_train,
+        body_max);
     drain("program", cycles);
 
   endtask
