@@ -22,7 +22,7 @@ COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb/*.sv dv/tb/*.svh dv/tb/
   dv/unit/csr/*.sv dv/cov/coverage.vlt)
 COV_BUILDS := top top_small csr csr_small
 top_COV_ARGS := -f dv/tb/tb.f --top-module tb_top
-top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL))
+top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL_TOP))
 csr_COV_ARGS = +incdir+rtl $(CSR_FILES) --top-module tb_pn_csr
 csr_small_COV_ARGS = $(csr_COV_ARGS) $(addprefix -G,$(SMALL))
 
