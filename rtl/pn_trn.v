@@ -24,12 +24,12 @@ module pn_trn #(
     pn_trn_g_next,
     pn_trn_r_q,
     pn_trn_g_q,
-    pn_trn_op_valid,
-    pn_trn_op_row,
-    pn_trn_op_inc,
-    pn_trn_op_entry,
+    pn_trn_op_valid_q,
+    pn_trn_op_row_q,
+    pn_trn_op_inc_q,
+    pn_trn_op_entry_q,
     pn_wgt_op_take,
-    pn_wgt_op_done,
+    pn_wgt_wait_q,
     pn_trn_uq_level,
     pn_trn_ev_cmt,
     pn_trn_ev_misp,
@@ -75,13 +75,13 @@ module pn_trn #(
   output wire [SR_W-1:0] pn_trn_r_q;
   output wire [H-1:0] pn_trn_g_q;
 
-  // OP STREAMS
-  output wire [2*BANKS-1:0] pn_trn_op_valid;
-  output wire [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  output wire [2*BANKS-1:0] pn_trn_op_inc;
-  output wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  // OP STAGES
+  output wire [2*BANKS-1:0] pn_trn_op_valid_q;
+  output wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  output wire [2*BANKS-1:0] pn_trn_op_inc_q;
+  output wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input wire [2*BANKS-1:0] pn_wgt_op_take;
-  input wire [BANKS*UQ-1:0] pn_wgt_op_done;
+  input wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
   // EVENTS
   output wire [UQ_W:0] pn_trn_uq_level;
@@ -241,17 +241,20 @@ module pn_trn #(
       pn_trn_wr_q + {{(UQP_W - 1) {1'b0}}, pn_trn_push_a_t1} +
       {{(UQP_W - 1) {1'b0}}, pn_trn_push_b_t1};
 
-  // OP STREAMS
-  // Each lane owns one column of the queue and its own read pointer.
+  // OP STAGES
+  // Each lane owns one column of the queue, a take pointer and a stage of two
+  // ops. The next stage is formed from registers for each take count, so the
+  // lane's take only selects it.
+  wire [BANKS*UQP_W-1:0] pn_trn_take_q;
+
   generate
     for (j = 0; j < BANKS; j = j + 1) begin : g_lane
       reg [UQ*OP_W-1:0] pn_trn_column_q;
-      reg [UQP_W-1:0] pn_trn_rd0_q;
+      reg [UQP_W-1:0] pn_trn_take_ptr_q;  // ops taken; op 0 sits at this position
+      reg [UQ_W-1:0] pn_trn_entry1_q;  // queue entry of op 1
+      reg [1:0] pn_trn_stage_valid_q;
+      reg [2*OP_W-1:0] pn_trn_stage_op_q;
       integer entry;
-      wire [UQ_W-1:0] pn_trn_rd1_q = pn_trn_rd0_q[UQ_W-1:0] + 1'b1;
-      wire [UQP_W-1:0] pn_trn_pending_q = pn_trn_wr_q - pn_trn_rd0_q;
-      wire [OP_W-1:0] pn_trn_op0_q = pn_trn_column_q[pn_trn_rd0_q[UQ_W-1:0]*OP_W+:OP_W];
-      wire [OP_W-1:0] pn_trn_op1_q = pn_trn_column_q[pn_trn_rd1_q*OP_W+:OP_W];
 
       always @(posedge clk) begin
         for (entry = 0; entry < UQ; entry = entry + 1) begin
@@ -263,62 +266,138 @@ module pn_trn #(
         end
       end
 
+      // column entries behind the stage
+      wire pn_trn_held0_q = pn_trn_stage_valid_q[0];
+      wire pn_trn_held1_q = pn_trn_stage_valid_q[1];
+      wire [OP_W-1:0] pn_trn_stage0_q = pn_trn_stage_op_q[0+:OP_W];
+      wire [OP_W-1:0] pn_trn_stage1_q = pn_trn_stage_op_q[OP_W+:OP_W];
+      wire [UQP_W-1:0] pn_trn_pending_q = pn_trn_wr_q - pn_trn_take_ptr_q;
+      wire [UQ_W-1:0] pn_trn_fetch0_q = pn_trn_held1_q ? pn_trn_entry1_q + 1'b1 :
+                                        pn_trn_held0_q ? pn_trn_entry1_q : pn_trn_take_ptr_q[UQ_W-1:0];
+      wire [UQ_W-1:0] pn_trn_fetch1_q = pn_trn_fetch0_q + 1'b1;
+      wire [OP_W-1:0] pn_trn_column0_q = pn_trn_column_q[pn_trn_fetch0_q*OP_W+:OP_W];
+      wire [OP_W-1:0] pn_trn_column1_q = pn_trn_column_q[pn_trn_fetch1_q*OP_W+:OP_W];
+
+      wire pn_trn_pending1_q = pn_trn_pending_q > {UQP_W{1'b0}};
+      wire pn_trn_pending2_q = pn_trn_pending_q > {{(UQP_W - 1) {1'b0}}, 1'b1};
+      wire pn_trn_pending3_q = pn_trn_pending_q > {{(UQP_W - 2) {1'b0}}, 2'd2};
+      wire pn_trn_pending4_q = pn_trn_pending_q > {{(UQP_W - 2) {1'b0}}, 2'd3};
+      wire pn_trn_more1_q = pn_trn_held1_q ? pn_trn_pending3_q :
+                            pn_trn_held0_q ? pn_trn_pending2_q : pn_trn_pending1_q;
+      wire pn_trn_more2_q = pn_trn_held1_q ? pn_trn_pending4_q :
+                            pn_trn_held0_q ? pn_trn_pending3_q : pn_trn_pending2_q;
+
+      // next stage with no op taken
+      wire [1:0] pn_trn_keep_valid_q = {
+        pn_trn_held1_q | (pn_trn_held0_q ? pn_trn_more1_q : pn_trn_more2_q),
+        pn_trn_held0_q | pn_trn_more1_q
+      };
+      wire [2*OP_W-1:0] pn_trn_keep_op_q = {
+        pn_trn_held1_q ? pn_trn_stage1_q : pn_trn_held0_q ? pn_trn_column0_q : pn_trn_column1_q,
+        pn_trn_held0_q ? pn_trn_stage0_q : pn_trn_column0_q
+      };
+
+      // next stage with op 0 taken
+      wire [1:0] pn_trn_one_valid_q = {
+        pn_trn_held1_q ? pn_trn_more1_q : pn_trn_more2_q, pn_trn_held1_q | pn_trn_more1_q
+      };
+      wire [2*OP_W-1:0] pn_trn_one_op_q = {
+        pn_trn_held1_q ? pn_trn_column0_q : pn_trn_column1_q,
+        pn_trn_held1_q ? pn_trn_stage1_q : pn_trn_column0_q
+      };
+
+      // next stage with both ops taken
+      wire [1:0] pn_trn_two_valid_q = {pn_trn_more2_q, pn_trn_more1_q};
+      wire [2*OP_W-1:0] pn_trn_two_op_q = {pn_trn_column1_q, pn_trn_column0_q};
+
+      wire [UQP_W-1:0] pn_trn_take_ptr1_q = pn_trn_take_ptr_q + 1'b1;
+      wire [UQP_W-1:0] pn_trn_take_ptr2_q = pn_trn_take_ptr_q + {{(UQP_W - 2) {1'b0}}, 2'd2};
+      wire [UQ_W-1:0] pn_trn_entry2_q = pn_trn_entry1_q + 1'b1;
+      wire [UQ_W-1:0] pn_trn_entry3_q = pn_trn_entry1_q + {{(UQ_W - 2) {1'b0}}, 2'd2};
+
+      // TAKE
+      wire [1:0] pn_trn_take = pn_wgt_op_take[2*j+:2];
+
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pn_trn_rd0_q <= {UQP_W{1'b0}};
+          pn_trn_stage_valid_q <= 2'b00;
+          pn_trn_take_ptr_q <= {UQP_W{1'b0}};
+          pn_trn_entry1_q <= {{(UQ_W - 1) {1'b0}}, 1'b1};
+        end else if (pn_trn_take[1]) begin
+          pn_trn_stage_valid_q <= pn_trn_two_valid_q;
+          pn_trn_take_ptr_q <= pn_trn_take_ptr2_q;
+          pn_trn_entry1_q <= pn_trn_entry3_q;
+        end else if (pn_trn_take[0]) begin
+          pn_trn_stage_valid_q <= pn_trn_one_valid_q;
+          pn_trn_take_ptr_q <= pn_trn_take_ptr1_q;
+          pn_trn_entry1_q <= pn_trn_entry2_q;
         end else begin
-          pn_trn_rd0_q <= pn_trn_rd0_q + {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*j]} +
-              {{(UQP_W - 1) {1'b0}}, pn_wgt_op_take[2*j+1]};
+          pn_trn_stage_valid_q <= pn_trn_keep_valid_q;
         end
       end
 
-      assign pn_trn_op_valid[2*j] = pn_trn_pending_q != {UQP_W{1'b0}};
-      assign pn_trn_op_valid[2*j+1] = pn_trn_pending_q > {{(UQP_W - 1) {1'b0}}, 1'b1};
-      assign pn_trn_op_row[(2*j)*LOG2N+:LOG2N] = pn_trn_op0_q[OP_W-1:1];
-      assign pn_trn_op_row[(2*j+1)*LOG2N+:LOG2N] = pn_trn_op1_q[OP_W-1:1];
-      assign pn_trn_op_inc[2*j] = pn_trn_op0_q[0];
-      assign pn_trn_op_inc[2*j+1] = pn_trn_op1_q[0];
-      assign pn_trn_op_entry[(2*j)*UQ_W+:UQ_W] = pn_trn_rd0_q[UQ_W-1:0];
-      assign pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W] = pn_trn_rd1_q;
+      always @(posedge clk) begin
+        if (pn_trn_take[1]) begin
+          pn_trn_stage_op_q <= pn_trn_two_op_q;
+        end else if (pn_trn_take[0]) begin
+          pn_trn_stage_op_q <= pn_trn_one_op_q;
+        end else begin
+          pn_trn_stage_op_q <= pn_trn_keep_op_q;
+        end
+      end
+
+      assign pn_trn_take_q[j*UQP_W+:UQP_W] = pn_trn_take_ptr_q;
+      assign pn_trn_op_valid_q[2*j+:2] = pn_trn_stage_valid_q;
+      assign pn_trn_op_row_q[(2*j)*LOG2N+:LOG2N] = pn_trn_stage0_q[OP_W-1:1];
+      assign pn_trn_op_row_q[(2*j+1)*LOG2N+:LOG2N] = pn_trn_stage1_q[OP_W-1:1];
+      assign pn_trn_op_inc_q[2*j] = pn_trn_stage0_q[0];
+      assign pn_trn_op_inc_q[2*j+1] = pn_trn_stage1_q[0];
+      assign pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W] = pn_trn_take_ptr_q[UQ_W-1:0];
+      assign pn_trn_op_entry_q[(2*j+1)*UQ_W+:UQ_W] = pn_trn_entry1_q;
     end
   endgenerate
 
   // FREEING
-  reg  [BANKS*UQ-1:0] pn_trn_done_q;
-  wire [      UQ-1:0] pn_trn_complete_q;
+  // Entry f is complete when every lane took its op from f and no lane entry
+  // waits with its oldest op from f. Entry f + 1 also needs every lane past it
+  // and no wait from f + 1. Take pointers run at most UQ ahead of f, so
+  // comparing them for equality is enough.
+  wire [UQ-1:0] pn_trn_waiting_q;
+  wire [BANKS-1:0] pn_trn_past_a_q;
+  wire [BANKS-1:0] pn_trn_past_b_q;
+  wire [UQP_W-1:0] pn_trn_free1_q = pn_trn_free_q + 1'b1;
 
   generate
-    for (k = 0; k < UQ; k = k + 1) begin : g_complete
-      wire [BANKS-1:0] pn_trn_lanes_done_q;
+    for (k = 0; k < UQ; k = k + 1) begin : g_waiting
+      wire [BANKS-1:0] pn_trn_lanes_q;
       for (j = 0; j < BANKS; j = j + 1) begin : g_bit
-        assign pn_trn_lanes_done_q[j] = pn_trn_done_q[j*UQ+k];
+        assign pn_trn_lanes_q[j] = pn_wgt_wait_q[j*UQ+k];
       end
-      assign pn_trn_complete_q[k] = &pn_trn_lanes_done_q;
+      assign pn_trn_waiting_q[k] = |pn_trn_lanes_q;
+    end
+
+    for (j = 0; j < BANKS; j = j + 1) begin : g_past
+      wire [UQP_W-1:0] pn_trn_lane_take_q = pn_trn_take_q[j*UQP_W+:UQP_W];
+      assign pn_trn_past_a_q[j] = pn_trn_lane_take_q != pn_trn_free_q;
+      assign pn_trn_past_b_q[j] = pn_trn_past_a_q[j] & (pn_trn_lane_take_q != pn_trn_free1_q);
     end
   endgenerate
 
-  // Only registered done bits count, so an entry is freed the cycle after its last report.
+  // Registered take pointers and wait bits only, so an entry is freed the
+  // cycle after its last op took effect.
   wire [UQP_W-1:0] pn_trn_level_q = pn_trn_wr_q - pn_trn_free_q;
-  wire [UQ_W-1:0] pn_trn_free_b_q = pn_trn_free_q[UQ_W-1:0] + 1'b1;
-  wire pn_trn_free_a_q = (pn_trn_level_q != {UQP_W{1'b0}}) &
-                         pn_trn_complete_q[pn_trn_free_q[UQ_W-1:0]];
-  wire pn_trn_free_two_q = pn_trn_free_a_q &
-                           (pn_trn_level_q > {{(UQP_W - 1) {1'b0}}, 1'b1}) &
-                           pn_trn_complete_q[pn_trn_free_b_q];
-  wire [UQ-1:0] pn_trn_free_mask_q =
-      ({{(UQ - 1) {1'b0}}, pn_trn_free_a_q} << pn_trn_free_q[UQ_W-1:0]) |
-      ({{(UQ - 1) {1'b0}}, pn_trn_free_two_q} << pn_trn_free_b_q);
+  wire pn_trn_free_a_q = (&pn_trn_past_a_q) & ~pn_trn_waiting_q[pn_trn_free_q[UQ_W-1:0]];
+  wire pn_trn_free_two_q = pn_trn_free_a_q & (&pn_trn_past_b_q) &
+                           ~pn_trn_waiting_q[pn_trn_free1_q[UQ_W-1:0]];
   wire [UQP_W-1:0] pn_trn_free_next =
       pn_trn_free_q + {{(UQP_W - 1) {1'b0}}, pn_trn_free_a_q} +
       {{(UQP_W - 1) {1'b0}}, pn_trn_free_two_q};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pn_trn_done_q <= {(BANKS * UQ) {1'b0}};
       pn_trn_wr_q   <= {UQP_W{1'b0}};
       pn_trn_free_q <= {UQP_W{1'b0}};
     end else begin
-      pn_trn_done_q <= (pn_trn_done_q | pn_wgt_op_done) & ~{BANKS{pn_trn_free_mask_q}};
       pn_trn_wr_q   <= pn_trn_wr_next;
       pn_trn_free_q <= pn_trn_free_next;
     end

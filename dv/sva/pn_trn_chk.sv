@@ -17,10 +17,13 @@ module pn_trn_chk #(
     pn_trn_push_a_t1,
     pn_trn_push_b_t1,
     pn_trn_wr_q,
-    pn_trn_op_valid,
-    pn_trn_op_entry,
+    pn_trn_free_q,
+    pn_trn_free_next,
+    pn_trn_take_q,
+    pn_trn_op_valid_q,
+    pn_trn_op_entry_q,
     pn_wgt_op_take,
-    pn_wgt_op_done,
+    pn_wgt_wait_q,
     pn_trn_uq_level
 );
 
@@ -36,11 +39,14 @@ module pn_trn_chk #(
   input logic [1:0] pn_trn_valid_t1;
   input logic pn_trn_push_a_t1;
   input logic pn_trn_push_b_t1;
-  input logic [UQ_W-1:0] pn_trn_wr_q;  // entry bits of the write pointer
-  input logic [2*BANKS-1:0] pn_trn_op_valid;
-  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [UQ_W:0] pn_trn_wr_q;
+  input logic [UQ_W:0] pn_trn_free_q;
+  input logic [UQ_W:0] pn_trn_free_next;
+  input logic [BANKS*(UQ_W+1)-1:0] pn_trn_take_q;
+  input logic [2*BANKS-1:0] pn_trn_op_valid_q;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input logic [2*BANKS-1:0] pn_wgt_op_take;
-  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  input logic [BANKS*UQ-1:0] pn_wgt_wait_q;
   input logic [UQ_W:0] pn_trn_uq_level;
 
   // COMMIT PORT
@@ -94,13 +100,24 @@ module pn_trn_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pushes <= (UQ_W + 3)'(pn_trn_valid_t1[0]) + (UQ_W + 3)'(pn_trn_valid_t1[1]));
 
-  // OP STREAMS
+  // OP STAGES
+  // Pointers run from the oldest entry in use: a lane's take pointer lies
+  // between the free and write pointers, and its stage holds pushed ops only.
+  wire [UQ_W:0] freed = pn_trn_free_next - pn_trn_free_q;
+
   genvar j;
+  genvar q;
   generate
     for (j = 0; j < BANKS; j++) begin : g_lane
+      wire [UQ_W:0] take = pn_trn_take_q[j*(UQ_W+1)+:UQ_W+1];
+      wire [UQ_W:0] past = take - pn_trn_free_q;
+      wire [UQ_W:0] pending = pn_trn_wr_q - take;
+      wire [UQ_W:0] held = (UQ_W + 1)'(pn_trn_op_valid_q[2*j]) +
+          (UQ_W + 1)'(pn_trn_op_valid_q[2*j+1]);
+
       a_op_order :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pn_trn_op_valid[2*j+1] |-> pn_trn_op_valid[2*j]);
+          pn_trn_op_valid_q[2*j+1] |-> pn_trn_op_valid_q[2*j]);
 
       a_take_order :
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -108,41 +125,48 @@ module pn_trn_chk #(
 
       a_take_valid_0 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pn_wgt_op_take[2*j] |-> pn_trn_op_valid[2*j]);
+          pn_wgt_op_take[2*j] |-> pn_trn_op_valid_q[2*j]);
 
       a_take_valid_1 :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pn_wgt_op_take[2*j+1] |-> pn_trn_op_valid[2*j+1]);
+          pn_wgt_op_take[2*j+1] |-> pn_trn_op_valid_q[2*j+1]);
+
+      a_entry_take :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W] == take[UQ_W-1:0]);
 
       a_entry_next :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W] == pn_trn_op_entry[(2*j)*UQ_W+:UQ_W] + UQ_W'(1));
+          pn_trn_op_entry_q[(2*j+1)*UQ_W+:UQ_W] == pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W] + UQ_W'(1));
+
+      a_take_window :
+      assert property (@(posedge clk) disable iff (!rst_n) past <= pn_trn_uq_level);
+
+      a_stage_pushed :
+      assert property (@(posedge clk) disable iff (!rst_n) held <= pending);
+
+      // FREEING
+      // Never past an op that a lane has not taken.
+      a_free_taken :
+      assert property (@(posedge clk) disable iff (!rst_n) freed <= past);
+
+      // A lane entry waits only with an op it took from an entry in use.
+      for (q = 0; q < UQ; q++) begin : g_wait
+        wire [UQ_W-1:0] offset = UQ_W'(q) - pn_trn_free_q[UQ_W-1:0];
+
+        a_wait_window :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            pn_wgt_wait_q[j*UQ+q] |-> (UQ_W + 1)'(offset) < past);
+
+        a_free_wait :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            pn_wgt_wait_q[j*UQ+q] |-> (UQ_W + 1)'(offset) >= freed);
+      end
     end
   endgenerate
 
-  // TAKE-EFFECT REPORTS
-  // One report is owed per lane for every push; it clears when the report arrives.
-  logic [BANKS*UQ-1:0] owed;
-  logic [UQ-1:0] push_entries;
-  logic [BANKS*UQ-1:0] push_mask;
-
-  always_comb begin
-    push_entries = '0;
-    if (pn_trn_push_a_t1) push_entries[pn_trn_wr_q] = 1'b1;
-    if (pn_trn_push_b_t1) push_entries[pn_trn_wr_q+UQ_W'(1)] = 1'b1;
-    push_mask = {BANKS{push_entries}};
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) owed <= '0;
-    else owed <= (owed & ~pn_wgt_op_done) | push_mask;
-  end
-
-  a_done_owed :
-  assert property (@(posedge clk) disable iff (!rst_n) (pn_wgt_op_done & ~owed) == '0);
-
-  a_push_settled :
-  assert property (@(posedge clk) disable iff (!rst_n) (push_mask & owed) == '0);
+  a_free_two :
+  assert property (@(posedge clk) disable iff (!rst_n) freed <= (UQ_W + 1)'(2));
 
 endmodule
 
@@ -162,10 +186,13 @@ bind pn_trn pn_trn_chk #(
     .pn_trn_valid_t1   (pn_trn_valid_t1),
     .pn_trn_push_a_t1  (pn_trn_push_a_t1),
     .pn_trn_push_b_t1  (pn_trn_push_b_t1),
-    .pn_trn_wr_q       (pn_trn_wr_q[UQ_W-1:0]),
-    .pn_trn_op_valid   (pn_trn_op_valid),
-    .pn_trn_op_entry   (pn_trn_op_entry),
+    .pn_trn_wr_q       (pn_trn_wr_q),
+    .pn_trn_free_q     (pn_trn_free_q),
+    .pn_trn_free_next  (pn_trn_free_next),
+    .pn_trn_take_q     (pn_trn_take_q),
+    .pn_trn_op_valid_q (pn_trn_op_valid_q),
+    .pn_trn_op_entry_q (pn_trn_op_entry_q),
     .pn_wgt_op_take    (pn_wgt_op_take),
-    .pn_wgt_op_done    (pn_wgt_op_done),
+    .pn_wgt_wait_q     (pn_wgt_wait_q),
     .pn_trn_uq_level   (pn_trn_uq_level)
 );

@@ -19,6 +19,7 @@ package tb_trn_pkg;
   localparam integer SUM_MAX = (1 << (SUM_W - 1)) - 1;
   localparam integer SUM_MASK = (1 << SUM_W) - 1;
   localparam integer THETA_MAX = (1 << THETA_W) - 1;
+  localparam integer LANE_MAX = 8;  // entries of the lane model
 endpackage
 
 import tb_trn_pkg::*;
@@ -43,12 +44,12 @@ interface trn_if (
   logic [H-1:0] pn_trn_g_next;
   logic [SR_W-1:0] pn_trn_r_q;
   logic [H-1:0] pn_trn_g_q;
-  logic [2*BANKS-1:0] pn_trn_op_valid;
-  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  logic [2*BANKS-1:0] pn_trn_op_inc;
-  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  logic [2*BANKS-1:0] pn_trn_op_valid_q;
+  logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  logic [2*BANKS-1:0] pn_trn_op_inc_q;
+  logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   logic [2*BANKS-1:0] pn_wgt_op_take;
-  logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  logic [BANKS*UQ-1:0] pn_wgt_wait_q;
   logic [UQ_W:0] pn_trn_uq_level;
   logic [1:0] pn_trn_ev_cmt;
   logic [1:0] pn_trn_ev_misp;
@@ -73,14 +74,15 @@ endclass
 // MODEL
 // R, G and path as the specification states them, and the queue as seen from
 // the ports: pushes in commit order, and an entry leaves the cycle after its
-// last report, at most two a cycle, oldest first.
+// last op took effect, at most two a cycle, oldest first.
 class trn_model;
   int r[H+1];  // r[0] is the constant zero
   bit g[H];  // g[0] is the most recent outcome
   int path[H+1];  // path[1..H]
   trn_update updates[int];
-  int reports[int];
+  int reports[int];  // ops of the update that took effect
   int pushed;
+  int visible;  // updates that have reached the op stages
   int freed;
 
   function void reset();
@@ -89,8 +91,9 @@ class trn_model;
     foreach (path[k]) path[k] = 0;
     updates.delete();
     reports.delete();
-    pushed = 0;
-    freed  = 0;
+    pushed  = 0;
+    visible = 0;
+    freed   = 0;
   endfunction
 
   function int level();
@@ -149,19 +152,31 @@ class trn_model;
   endfunction
 endclass
 
-// LANE STUB
-// Takes ops in column order at a random rate and reports each after a random
-// delay; a starved lane takes nothing until its starve cycle has passed.
+// LANE MODEL
+// Takes ops from the stage at a random rate. An op takes effect at once, or is
+// deferred into a lane entry of its own or into a waiting one, and takes effect
+// with every op of that entry when the entry's old value arrives. The wait
+// bits are registered: bit q is set while an entry waits with its oldest op
+// from queue entry q. A starved lane takes nothing until its starve cycle.
 class trn_lane;
   int index;
   int taken;
   int take_pct;
   int pair_pct;
+  int now_pct;
+  int join_pct;
   int delay_max;
+  int entries;
   int starve_until;
-  int due_push[$];
-  int due_cycle[$];
-  int done_list[$];  // pushes reported this cycle
+  bit busy[LANE_MAX];
+  int first[LANE_MAX];
+  int due[LANE_MAX];
+  int held[LANE_MAX][$];
+  int effect_list[$];  // pushes whose op takes effect this cycle
+  bit [UQ-1:0] wait_bits;
+  int deferred;
+  int joins;
+  int refusals;
 
   function new(int index);
     this.index = index;
@@ -171,45 +186,86 @@ class trn_lane;
   function void reset();
     taken = 0;
     starve_until = 0;
-    due_push.delete();
-    due_cycle.delete();
-    done_list.delete();
+    foreach (busy[e]) begin
+      busy[e] = 1'b0;
+      held[e].delete();
+    end
+    effect_list.delete();
+    wait_bits = '0;
     randomize_rates(0);
   endfunction
 
   function void randomize_rates(bit slow);
     take_pct  = slow ? $urandom_range(60, 5) : $urandom_range(100, 40);
     pair_pct  = $urandom_range(100, 0);
+    now_pct   = $urandom_range(90, 0);
+    join_pct  = $urandom_range(100, 0);
     delay_max = $urandom_range(slow ? 24 : 6, 0);
+    entries   = $urandom_range(slow ? 2 : LANE_MAX, 1);
   endfunction
 
+  // wait bits as the lane's registers hold them this cycle
+  function void sample_wait();
+    wait_bits = '0;
+    foreach (busy[e]) if (busy[e]) wait_bits[first[e]%UQ] = 1'b1;
+  endfunction
+
+  function int pick_waiting();
+    int found[$];
+    foreach (busy[e]) if (busy[e]) found.push_back(e);
+    if (found.size() == 0) return -1;
+    return found[$urandom_range(found.size()-1, 0)];
+  endfunction
+
+  function int pick_free();
+    for (int e = 0; e < entries; e++) if (!busy[e]) return e;
+    return -1;
+  endfunction
+
+  // Ops of this cycle: takes, then arrivals, so an op joining an entry whose
+  // value arrives in the same cycle takes effect with it.
   function int choose(int cycle, int available);
     int count = 0;
-    if (cycle < starve_until) return 0;
-    if (available >= 1 && $urandom_range(99, 0) < take_pct) begin
-      count = 1;
-      if (available >= 2 && $urandom_range(99, 0) < pair_pct) count = 2;
+    effect_list.delete();
+    if (cycle >= starve_until) begin
+      while (count < 2 && count < available) begin
+        int n = taken + count;
+        if ($urandom_range(99, 0) >= (count == 0 ? take_pct : pair_pct)) break;
+        if ($urandom_range(99, 0) < now_pct) begin
+          effect_list.push_back(n);
+        end else begin
+          int e = pick_waiting();
+          if (e >= 0 && $urandom_range(99, 0) < join_pct) begin
+            joins++;
+          end else begin
+            e = pick_free();
+            if (e < 0) begin
+              refusals++;
+              break;
+            end
+            busy[e]  = 1'b1;
+            first[e] = n;
+            due[e]   = cycle + $urandom_range(delay_max, 0);
+          end
+          held[e].push_back(n);
+          deferred++;
+        end
+        count++;
+      end
     end
-    for (int k = 0; k < count; k++) begin
-      due_push.push_back(taken + k);
-      due_cycle.push_back(cycle + $urandom_range(delay_max, 0));
+    foreach (busy[e]) begin
+      if (busy[e] && due[e] <= cycle) begin
+        for (int i = 0; i < held[e].size(); i++) effect_list.push_back(held[e][i]);
+        held[e].delete();
+        busy[e] = 1'b0;
+      end
     end
     return count;
   endfunction
 
-  function void reports(int cycle);
-    done_list.delete();
-    for (int i = due_push.size() - 1; i >= 0; i--) begin
-      if (due_cycle[i] <= cycle) begin
-        done_list.push_back(due_push[i]);
-        due_push.delete(i);
-        due_cycle.delete(i);
-      end
-    end
-  endfunction
-
   function bit idle();
-    return due_push.size() == 0;
+    foreach (busy[e]) if (busy[e]) return 1'b0;
+    return 1'b1;
   endfunction
 endclass
 
@@ -259,6 +315,9 @@ class trn_env;
   int cov_disabled;
   int cov_boundary;
   int cov_starved;
+  int cov_wait_first;
+  int cov_wait_second;
+  int cov_reset_waiting;
 
   function new(virtual trn_if vif);
     this.vif = vif;
@@ -312,25 +371,25 @@ class trn_env;
       bit expect_valid;
       n = lanes[j].taken + k;
       slot = 2 * j + k;
-      expect_valid = n < model.pushed;
-      check(vif.pn_trn_op_valid[slot] === expect_valid, $sformatf(
-            "lane %0d op %0d valid %b, expected %b", j, k, vif.pn_trn_op_valid[slot], expect_valid
+      expect_valid = n < model.visible;
+      check(vif.pn_trn_op_valid_q[slot] === expect_valid, $sformatf(
+            "lane %0d op %0d valid %b, expected %b", j, k, vif.pn_trn_op_valid_q[slot], expect_valid
             ));
       if (expect_valid) begin
         trn_update u;
         u = model.updates[n];
         check(
-            int'(vif.pn_trn_op_row[slot*LOG2N+:LOG2N]) == u.row[j] &&
-              vif.pn_trn_op_inc[slot] === u.inc[j] &&
-              int'(vif.pn_trn_op_entry[slot*UQ_W+:UQ_W]) == n % UQ,
+            int'(vif.pn_trn_op_row_q[slot*LOG2N+:LOG2N]) == u.row[j] &&
+              vif.pn_trn_op_inc_q[slot] === u.inc[j] &&
+              int'(vif.pn_trn_op_entry_q[slot*UQ_W+:UQ_W]) == n % UQ,
             $sformatf(
             "lane %0d op %0d of push %0d: row %0d inc %b entry %0d, expected %0d %b %0d",
             j,
             k,
             n,
-            vif.pn_trn_op_row[slot*LOG2N+:LOG2N],
-            vif.pn_trn_op_inc[slot],
-            vif.pn_trn_op_entry[slot*UQ_W+:UQ_W],
+            vif.pn_trn_op_row_q[slot*LOG2N+:LOG2N],
+            vif.pn_trn_op_inc_q[slot],
+            vif.pn_trn_op_entry_q[slot*UQ_W+:UQ_W],
             u.row[j],
             u.inc[j],
             n % UQ
@@ -434,21 +493,40 @@ class trn_env;
 
   function void plan_lanes();
     logic [ 2*BANKS-1:0] take;
-    logic [BANKS*UQ-1:0] done;
-    take = '0;
-    done = '0;
+    logic [BANKS*UQ-1:0] waits;
+    take  = '0;
+    waits = '0;
     foreach (lanes[j]) begin
-      int available = reset_now ? 0 : model.pushed - lanes[j].taken;
-      take_count[j] = lanes[j].choose(cycle, available);
+      int available = reset_now ? 0 : model.visible - lanes[j].taken;
+      lanes[j].sample_wait();
+      waits[j*UQ+:UQ] = lanes[j].wait_bits;
+      take_count[j]   = reset_now ? 0 : lanes[j].choose(cycle, available);
       if (take_count[j] > 0) take[2*j] = 1'b1;
       if (take_count[j] > 1) take[2*j+1] = 1'b1;
-      lanes[j].done_list.delete();
-      if (!reset_now) lanes[j].reports(cycle);
-      foreach (lanes[j].done_list[i]) done[j*UQ+lanes[j].done_list[i]%UQ] = 1'b1;
       if (cycle < lanes[j].starve_until && available >= UQ) cov_starved++;
     end
     vif.pn_wgt_op_take = take;
-    vif.pn_wgt_op_done = done;
+    vif.pn_wgt_wait_q  = waits;
+  endfunction
+
+  // FREE RULE
+  // The rule of the microarchitecture, from the lane model's take counts and
+  // wait bits. It must agree with the model's take-effect count.
+  function bit all_took(int n);
+    foreach (lanes[j]) if (lanes[j].taken <= n) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function bit any_wait(int n);
+    foreach (lanes[j]) if (lanes[j].wait_bits[n%UQ]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function int rule_frees();
+    int f = model.freed;
+    if (f >= model.pushed || !all_took(f) || any_wait(f)) return 0;
+    if (f + 1 >= model.pushed || !all_took(f + 1) || any_wait(f + 1)) return 1;
+    return 2;
   endfunction
 
   // COMBINATIONAL OUTPUTS AND MODEL STEP
@@ -458,6 +536,7 @@ class trn_env;
     int pushes_before;
     int misp = 0;
     int fires;
+    int oldest;
 
     fire_exp[0] = offer_valid[0] && ready_exp && !sweep;
     fire_exp[1] = offer_valid[1] && ready_exp && !sweep;
@@ -469,11 +548,20 @@ class trn_env;
     if (offer_valid[0] && !ready_exp && !sweep && !reset_now) cov_credit_stall++;
     if (fires == 2) cov_pairs++;
 
-    // frees come from reports registered before this edge
+    // frees come from take pointers and wait bits registered before this edge
     frees = model.frees();
+    check(rule_frees() == frees, $sformatf(
+          "free rule gives %0d entries, take effects %0d", rule_frees(), frees));
     if (frees == 2) cov_two_frees++;
+    oldest = model.freed;
+    if (oldest < model.pushed && all_took(oldest)) begin
+      if (any_wait(oldest)) cov_wait_first++;
+      else if (oldest + 1 < model.pushed && all_took(oldest + 1) && any_wait(oldest + 1))
+        cov_wait_second++;
+    end
 
     pushes_before = model.pushed;
+    model.visible = model.pushed;
     foreach (in_t1[s]) begin
       trn_commit c;
       bit train;
@@ -502,7 +590,12 @@ class trn_env;
     // state after the edge
     model.release_entries(frees);
     foreach (lanes[j]) begin
-      foreach (lanes[j].done_list[i]) model.reports[lanes[j].done_list[i]]++;
+      foreach (lanes[j].effect_list[i]) begin
+        int n = lanes[j].effect_list[i];
+        check(model.reports.exists(n) && n < lanes[j].taken + take_count[j], $sformatf(
+              "lane %0d: op of push %0d takes effect outside the queue", j, n));
+        if (model.reports.exists(n)) model.reports[n]++;
+      end
       lanes[j].taken += take_count[j];
     end
     check(model.level() <= UQ, $sformatf("queue overflow: %0d entries", model.level()));
@@ -538,7 +631,7 @@ class trn_env;
     if (reset_now) begin
       check(
           vif.pn_cmt_ready === 1'b0 && vif.pn_trn_uq_level === '0 &&
-            vif.pn_trn_op_valid === '0 && vif.pn_trn_r_q === '0 && vif.pn_trn_g_q === '0,
+            vif.pn_trn_op_valid_q === '0 && vif.pn_trn_r_q === '0 && vif.pn_trn_g_q === '0,
           "state in reset");
       check(
           vif.pn_trn_cmt_fire_t0 === 2'b00 && vif.pn_trn_ev_cmt === 2'b00 &&
@@ -594,12 +687,14 @@ class trn_env;
     foreach (lanes[j]) begin
       lanes[j].take_pct  = 100;
       lanes[j].pair_pct  = 100;
+      lanes[j].now_pct   = 50;
       lanes[j].delay_max = 2;
+      lanes[j].entries   = LANE_MAX;
     end
     repeat (rounds) begin
       int victim;
       victim = $urandom_range(BANKS - 1, 0);
-      pair_pct = $urandom_range(100, 70);
+      pair_pct = $urandom_range(100, 40);
       lanes[victim].starve_until = cycle + $urandom_range(600, 200);
       run_cycles($urandom_range(800, 300));
     end
@@ -636,7 +731,9 @@ class trn_env;
       lanes[j].starve_until = 0;
       lanes[j].take_pct = 100;
       lanes[j].pair_pct = 100;
+      lanes[j].now_pct = 50;
       lanes[j].delay_max = 3;
+      lanes[j].entries = LANE_MAX;
     end
     while (waited < limit && (model.level() != 0 || in_t1.size() != 0)) begin
       cycle_once();
@@ -650,7 +747,47 @@ class trn_env;
     end
   endtask
 
+  // Lanes defer every op into one or two entries that wait long, so they
+  // fill up, refuse ops and hold the oldest queue entry by their wait bits.
+  task phase_full_lanes(int cycles);
+    offer_pct = 90;
+    pair_pct  = 70;
+    foreach (lanes[j]) begin
+      lanes[j].take_pct  = 100;
+      lanes[j].pair_pct  = 100;
+      lanes[j].now_pct   = $urandom_range(1, 0) * 20;
+      lanes[j].join_pct  = $urandom_range(100, 30);
+      lanes[j].delay_max = $urandom_range(30, 8);
+      lanes[j].entries   = $urandom_range(2, 1);
+    end
+    run_cycles(cycles);
+  endtask
+
+  // Reset while lanes hold deferred ops and the queue is in use.
+  function bit lanes_waiting();
+    foreach (lanes[j]) if (!lanes[j].idle()) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  task phase_reset_busy(int limit);
+    int waited = 0;
+    while (waited < limit && !(lanes_waiting() && model.level() > 0)) begin
+      cycle_once();
+      waited++;
+    end
+    if (lanes_waiting() && model.level() > 0) cov_reset_waiting++;
+    phase_reset(2, 9);
+  endtask
+
   function void check_coverage();
+    int deferred = 0;
+    int joins = 0;
+    int refusals = 0;
+    foreach (lanes[j]) begin
+      deferred += lanes[j].deferred;
+      joins += lanes[j].joins;
+      refusals += lanes[j].refusals;
+    end
     check(cov_pairs > 0, "no cycle with two commits");
     check(cov_full > 0, "queue never full");
     check(cov_credit_stall > 0, "no stall from credits");
@@ -662,9 +799,16 @@ class trn_env;
     check(cov_disabled > 0, "no commit while disabled");
     check(cov_boundary > 0, "no |y| at THETA or THETA + 1");
     check(cov_starved > 0, "no starved lane behind a full column");
+    check(cov_wait_first > 0, "no oldest entry held by a wait bit alone");
+    check(cov_wait_second > 0, "no second entry held by a wait bit alone");
+    check(cov_reset_waiting > 0, "no reset with deferred ops");
+    check(joins > 0, "no op joined a waiting entry");
+    check(refusals > 0, "no op refused by a full lane");
     $display("pairs %0d, full %0d, credit stalls %0d, two pushes %0d, two frees %0d", cov_pairs,
              cov_full, cov_credit_stall, cov_two_pushes, cov_two_frees);
     $display("starved %0d, boundary %0d", cov_starved, cov_boundary);
+    $display("deferred %0d, joins %0d, refusals %0d, held by wait first %0d second %0d", deferred,
+             joins, refusals, cov_wait_first, cov_wait_second);
     $display("trains weak %0d wrong %0d, skips %0d, disabled %0d, updates %0d", cov_weak_trains,
              cov_wrong_trains, cov_skips, cov_disabled, model.pushed);
   endfunction
@@ -675,8 +819,12 @@ class trn_env;
     phase_starved(4);
     phase_disabled(300);
     phase_settings(2000);
+    phase_full_lanes(1500);
     phase_drain(5000);
     phase_reset(3, 12);
+    phase_random(1000);
+    phase_full_lanes(500);
+    phase_reset_busy(200);
     phase_random(1000);
     phase_starved(2);
     phase_settings(1000);
@@ -717,12 +865,12 @@ module tb_trn;
       .pn_trn_g_next     (bus.pn_trn_g_next),
       .pn_trn_r_q        (bus.pn_trn_r_q),
       .pn_trn_g_q        (bus.pn_trn_g_q),
-      .pn_trn_op_valid   (bus.pn_trn_op_valid),
-      .pn_trn_op_row     (bus.pn_trn_op_row),
-      .pn_trn_op_inc     (bus.pn_trn_op_inc),
-      .pn_trn_op_entry   (bus.pn_trn_op_entry),
+      .pn_trn_op_valid_q (bus.pn_trn_op_valid_q),
+      .pn_trn_op_row_q   (bus.pn_trn_op_row_q),
+      .pn_trn_op_inc_q   (bus.pn_trn_op_inc_q),
+      .pn_trn_op_entry_q (bus.pn_trn_op_entry_q),
       .pn_wgt_op_take    (bus.pn_wgt_op_take),
-      .pn_wgt_op_done    (bus.pn_wgt_op_done),
+      .pn_wgt_wait_q     (bus.pn_wgt_wait_q),
       .pn_trn_uq_level   (bus.pn_trn_uq_level),
       .pn_trn_ev_cmt     (bus.pn_trn_ev_cmt),
       .pn_trn_ev_misp    (bus.pn_trn_ev_misp),
@@ -743,7 +891,7 @@ module tb_trn;
     bus.pn_trk_cmt_dir_t1 = '0;
     bus.pn_trk_cmt_pwgt_t1 = '0;
     bus.pn_wgt_op_take = '0;
-    bus.pn_wgt_op_done = '0;
+    bus.pn_wgt_wait_q = '0;
     env = new(bus);
     env.run();
     if (env.errors == 0 && env.checks > 0) begin
