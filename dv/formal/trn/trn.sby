@@ -1,16 +1,19 @@
 [tasks]
 bmc
 prove
+cover
 
 [options]
 bmc: mode bmc
 bmc: depth 20
 prove: mode prove
-prove: depth 12
+cover: mode cover
+cover: depth 20
 
 [engines]
 bmc: abc bmc3
 prove: abc pdr
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -I . pn_trn.v pn_trn_formal.sv --top pn_trn_formal
