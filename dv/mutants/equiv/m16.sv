@@ -18,7 +18,7 @@ module m16_miter #(
   input wire [1:0] pn_trk_cmt_dir_t1,
   input wire [2*H*8-1:0] pn_trk_cmt_pwgt_t1,
   input wire [2*(H+1)-1:0] pn_wgt_op_take,
-  input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_op_done
+  input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_wait_q
 );
 
   // RESET
@@ -32,10 +32,10 @@ module m16_miter #(
   wire [H-1:0] kept_pn_trn_g_next;
   wire [H*14-1:0] kept_pn_trn_r_q;
   wire [H-1:0] kept_pn_trn_g_q;
-  wire [2*(H+1)-1:0] kept_pn_trn_op_valid;
-  wire [2*(H+1)*LOG2N-1:0] kept_pn_trn_op_row;
-  wire [2*(H+1)-1:0] kept_pn_trn_op_inc;
-  wire [2*(H+1)*UQ_W-1:0] kept_pn_trn_op_entry;
+  wire [2*(H+1)-1:0] kept_pn_trn_op_valid_q;
+  wire [2*(H+1)*LOG2N-1:0] kept_pn_trn_op_row_q;
+  wire [2*(H+1)-1:0] kept_pn_trn_op_inc_q;
+  wire [2*(H+1)*UQ_W-1:0] kept_pn_trn_op_entry_q;
   wire [UQ_W:0] kept_pn_trn_uq_level;
   wire [1:0] kept_pn_trn_ev_cmt;
   wire [1:0] kept_pn_trn_ev_misp;
@@ -47,10 +47,10 @@ module m16_miter #(
   wire [H-1:0] mutant_pn_trn_g_next;
   wire [H*14-1:0] mutant_pn_trn_r_q;
   wire [H-1:0] mutant_pn_trn_g_q;
-  wire [2*(H+1)-1:0] mutant_pn_trn_op_valid;
-  wire [2*(H+1)*LOG2N-1:0] mutant_pn_trn_op_row;
-  wire [2*(H+1)-1:0] mutant_pn_trn_op_inc;
-  wire [2*(H+1)*UQ_W-1:0] mutant_pn_trn_op_entry;
+  wire [2*(H+1)-1:0] mutant_pn_trn_op_valid_q;
+  wire [2*(H+1)*LOG2N-1:0] mutant_pn_trn_op_row_q;
+  wire [2*(H+1)-1:0] mutant_pn_trn_op_inc_q;
+  wire [2*(H+1)*UQ_W-1:0] mutant_pn_trn_op_entry_q;
   wire [UQ_W:0] mutant_pn_trn_uq_level;
   wire [1:0] mutant_pn_trn_ev_cmt;
   wire [1:0] mutant_pn_trn_ev_misp;
@@ -75,17 +75,17 @@ module m16_miter #(
       .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
       .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
       .pn_wgt_op_take(pn_wgt_op_take),
-      .pn_wgt_op_done(pn_wgt_op_done),
+      .pn_wgt_wait_q(pn_wgt_wait_q),
       .pn_cmt_ready(kept_pn_cmt_ready),
       .pn_trn_cmt_fire_t0(kept_pn_trn_cmt_fire_t0),
       .pn_trn_r_next(kept_pn_trn_r_next),
       .pn_trn_g_next(kept_pn_trn_g_next),
       .pn_trn_r_q(kept_pn_trn_r_q),
       .pn_trn_g_q(kept_pn_trn_g_q),
-      .pn_trn_op_valid(kept_pn_trn_op_valid),
-      .pn_trn_op_row(kept_pn_trn_op_row),
-      .pn_trn_op_inc(kept_pn_trn_op_inc),
-      .pn_trn_op_entry(kept_pn_trn_op_entry),
+      .pn_trn_op_valid_q(kept_pn_trn_op_valid_q),
+      .pn_trn_op_row_q(kept_pn_trn_op_row_q),
+      .pn_trn_op_inc_q(kept_pn_trn_op_inc_q),
+      .pn_trn_op_entry_q(kept_pn_trn_op_entry_q),
       .pn_trn_uq_level(kept_pn_trn_uq_level),
       .pn_trn_ev_cmt(kept_pn_trn_ev_cmt),
       .pn_trn_ev_misp(kept_pn_trn_ev_misp),
@@ -111,17 +111,17 @@ module m16_miter #(
       .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
       .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
       .pn_wgt_op_take(pn_wgt_op_take),
-      .pn_wgt_op_done(pn_wgt_op_done),
+      .pn_wgt_wait_q(pn_wgt_wait_q),
       .pn_cmt_ready(mutant_pn_cmt_ready),
       .pn_trn_cmt_fire_t0(mutant_pn_trn_cmt_fire_t0),
       .pn_trn_r_next(mutant_pn_trn_r_next),
       .pn_trn_g_next(mutant_pn_trn_g_next),
       .pn_trn_r_q(mutant_pn_trn_r_q),
       .pn_trn_g_q(mutant_pn_trn_g_q),
-      .pn_trn_op_valid(mutant_pn_trn_op_valid),
-      .pn_trn_op_row(mutant_pn_trn_op_row),
-      .pn_trn_op_inc(mutant_pn_trn_op_inc),
-      .pn_trn_op_entry(mutant_pn_trn_op_entry),
+      .pn_trn_op_valid_q(mutant_pn_trn_op_valid_q),
+      .pn_trn_op_row_q(mutant_pn_trn_op_row_q),
+      .pn_trn_op_inc_q(mutant_pn_trn_op_inc_q),
+      .pn_trn_op_entry_q(mutant_pn_trn_op_entry_q),
       .pn_trn_uq_level(mutant_pn_trn_uq_level),
       .pn_trn_ev_cmt(mutant_pn_trn_ev_cmt),
       .pn_trn_ev_misp(mutant_pn_trn_ev_misp),
@@ -137,10 +137,10 @@ module m16_miter #(
       assert (kept_pn_trn_g_next == mutant_pn_trn_g_next);
       assert (kept_pn_trn_r_q == mutant_pn_trn_r_q);
       assert (kept_pn_trn_g_q == mutant_pn_trn_g_q);
-      assert (kept_pn_trn_op_valid == mutant_pn_trn_op_valid);
-      assert (kept_pn_trn_op_row == mutant_pn_trn_op_row);
-      assert (kept_pn_trn_op_inc == mutant_pn_trn_op_inc);
-      assert (kept_pn_trn_op_entry == mutant_pn_trn_op_entry);
+      assert (kept_pn_trn_op_valid_q == mutant_pn_trn_op_valid_q);
+      assert (kept_pn_trn_op_row_q == mutant_pn_trn_op_row_q);
+      assert (kept_pn_trn_op_inc_q == mutant_pn_trn_op_inc_q);
+      assert (kept_pn_trn_op_entry_q == mutant_pn_trn_op_entry_q);
       assert (kept_pn_trn_uq_level == mutant_pn_trn_uq_level);
       assert (kept_pn_trn_ev_cmt == mutant_pn_trn_ev_cmt);
       assert (kept_pn_trn_ev_misp == mutant_pn_trn_ev_misp);
@@ -149,13 +149,18 @@ module m16_miter #(
   end
 
   // STATE
-  // The op columns are not reset, so both copies start with the same contents.
+  // The op columns and stage ops are not reset, so both copies start with the
+  // same contents.
   always @(*) begin
     if (!rst_n) begin
       assume (u_kept.g_lane[0].pn_trn_column_q == u_mutant.g_lane[0].pn_trn_column_q);
+      assume (u_kept.g_lane[0].pn_trn_stage_op_q == u_mutant.g_lane[0].pn_trn_stage_op_q);
       assume (u_kept.g_lane[1].pn_trn_column_q == u_mutant.g_lane[1].pn_trn_column_q);
+      assume (u_kept.g_lane[1].pn_trn_stage_op_q == u_mutant.g_lane[1].pn_trn_stage_op_q);
       assume (u_kept.g_lane[2].pn_trn_column_q == u_mutant.g_lane[2].pn_trn_column_q);
+      assume (u_kept.g_lane[2].pn_trn_stage_op_q == u_mutant.g_lane[2].pn_trn_stage_op_q);
       assume (u_kept.g_lane[3].pn_trn_column_q == u_mutant.g_lane[3].pn_trn_column_q);
+      assume (u_kept.g_lane[3].pn_trn_stage_op_q == u_mutant.g_lane[3].pn_trn_stage_op_q);
     end else begin
       assert (u_kept.pn_trn_ready_q == u_mutant.pn_trn_ready_q);
       assert (u_kept.pn_trn_valid_t1 == u_mutant.pn_trn_valid_t1);
@@ -164,15 +169,26 @@ module m16_miter #(
       assert (u_kept.pn_trn_sr_q == u_mutant.pn_trn_sr_q);
       assert (u_kept.pn_trn_wr_q == u_mutant.pn_trn_wr_q);
       assert (u_kept.pn_trn_free_q == u_mutant.pn_trn_free_q);
-      assert (u_kept.pn_trn_done_q == u_mutant.pn_trn_done_q);
       assert (u_kept.g_lane[0].pn_trn_column_q == u_mutant.g_lane[0].pn_trn_column_q);
-      assert (u_kept.g_lane[0].pn_trn_rd0_q == u_mutant.g_lane[0].pn_trn_rd0_q);
+      assert (u_kept.g_lane[0].pn_trn_take_ptr_q == u_mutant.g_lane[0].pn_trn_take_ptr_q);
+      assert (u_kept.g_lane[0].pn_trn_entry1_q == u_mutant.g_lane[0].pn_trn_entry1_q);
+      assert (u_kept.g_lane[0].pn_trn_stage_valid_q == u_mutant.g_lane[0].pn_trn_stage_valid_q);
+      assert (u_kept.g_lane[0].pn_trn_stage_op_q == u_mutant.g_lane[0].pn_trn_stage_op_q);
       assert (u_kept.g_lane[1].pn_trn_column_q == u_mutant.g_lane[1].pn_trn_column_q);
-      assert (u_kept.g_lane[1].pn_trn_rd0_q == u_mutant.g_lane[1].pn_trn_rd0_q);
+      assert (u_kept.g_lane[1].pn_trn_take_ptr_q == u_mutant.g_lane[1].pn_trn_take_ptr_q);
+      assert (u_kept.g_lane[1].pn_trn_entry1_q == u_mutant.g_lane[1].pn_trn_entry1_q);
+      assert (u_kept.g_lane[1].pn_trn_stage_valid_q == u_mutant.g_lane[1].pn_trn_stage_valid_q);
+      assert (u_kept.g_lane[1].pn_trn_stage_op_q == u_mutant.g_lane[1].pn_trn_stage_op_q);
       assert (u_kept.g_lane[2].pn_trn_column_q == u_mutant.g_lane[2].pn_trn_column_q);
-      assert (u_kept.g_lane[2].pn_trn_rd0_q == u_mutant.g_lane[2].pn_trn_rd0_q);
+      assert (u_kept.g_lane[2].pn_trn_take_ptr_q == u_mutant.g_lane[2].pn_trn_take_ptr_q);
+      assert (u_kept.g_lane[2].pn_trn_entry1_q == u_mutant.g_lane[2].pn_trn_entry1_q);
+      assert (u_kept.g_lane[2].pn_trn_stage_valid_q == u_mutant.g_lane[2].pn_trn_stage_valid_q);
+      assert (u_kept.g_lane[2].pn_trn_stage_op_q == u_mutant.g_lane[2].pn_trn_stage_op_q);
       assert (u_kept.g_lane[3].pn_trn_column_q == u_mutant.g_lane[3].pn_trn_column_q);
-      assert (u_kept.g_lane[3].pn_trn_rd0_q == u_mutant.g_lane[3].pn_trn_rd0_q);
+      assert (u_kept.g_lane[3].pn_trn_take_ptr_q == u_mutant.g_lane[3].pn_trn_take_ptr_q);
+      assert (u_kept.g_lane[3].pn_trn_entry1_q == u_mutant.g_lane[3].pn_trn_entry1_q);
+      assert (u_kept.g_lane[3].pn_trn_stage_valid_q == u_mutant.g_lane[3].pn_trn_stage_valid_q);
+      assert (u_kept.g_lane[3].pn_trn_stage_op_q == u_mutant.g_lane[3].pn_trn_stage_op_q);
       assert (u_kept.pn_trn_taken_t1 == (u_mutant.pn_trn_taken_t1 & u_mutant.pn_trn_valid_t1));
     end
   end

@@ -6,11 +6,11 @@ module m25_chk #(
     input wire clk,
     input wire rst_n,
     input wire pn_wgt_sweep,
-    input wire [2*(H+1)-1:0] pn_trn_op_valid
+    input wire [2*(H+1)-1:0] pn_trn_op_valid_q
 );
 
   always @(*) begin
-    if (rst_n) assert (!(pn_wgt_sweep && (|pn_trn_op_valid)));
+    if (rst_n) assert (!(pn_wgt_sweep && (|pn_trn_op_valid_q)));
   end
 
 endmodule
@@ -21,5 +21,5 @@ bind pn_trn m25_chk #(
     .clk(clk),
     .rst_n(rst_n),
     .pn_wgt_sweep(pn_wgt_sweep),
-    .pn_trn_op_valid(pn_trn_op_valid)
+    .pn_trn_op_valid_q(pn_trn_op_valid_q)
 );
