@@ -287,63 +287,62 @@ module pn_trn #(
       wire pn_trn_more2_q = pn_trn_held1_q ? pn_trn_pending4_q :
                             pn_trn_held0_q ? pn_trn_pending3_q : pn_trn_pending2_q;
 
-      // next stage with no op taken
-      wire [1:0] pn_trn_keep_valid_q = {
-        pn_trn_held1_q | (pn_trn_held0_q ? pn_trn_more1_q : pn_trn_more2_q),
-        pn_trn_held0_q | pn_trn_more1_q
-      };
-      wire [2*OP_W-1:0] pn_trn_keep_op_q = {
-        pn_trn_held1_q ? pn_trn_stage1_q : pn_trn_held0_q ? pn_trn_column0_q : pn_trn_column1_q,
-        pn_trn_held0_q ? pn_trn_stage0_q : pn_trn_column0_q
-      };
-
-      // next stage with op 0 taken
-      wire [1:0] pn_trn_one_valid_q = {
-        pn_trn_held1_q ? pn_trn_more1_q : pn_trn_more2_q, pn_trn_held1_q | pn_trn_more1_q
-      };
-      wire [2*OP_W-1:0] pn_trn_one_op_q = {
-        pn_trn_held1_q ? pn_trn_column0_q : pn_trn_column1_q,
-        pn_trn_held1_q ? pn_trn_stage1_q : pn_trn_column0_q
-      };
-
-      // next stage with both ops taken
-      wire [1:0] pn_trn_two_valid_q = {pn_trn_more2_q, pn_trn_more1_q};
-      wire [2*OP_W-1:0] pn_trn_two_op_q = {pn_trn_column1_q, pn_trn_column0_q};
-
       wire [UQP_W-1:0] pn_trn_take_ptr1_q = pn_trn_take_ptr_q + 1'b1;
       wire [UQP_W-1:0] pn_trn_take_ptr2_q = pn_trn_take_ptr_q + {{(UQP_W - 2) {1'b0}}, 2'd2};
       wire [UQ_W-1:0] pn_trn_entry2_q = pn_trn_entry1_q + 1'b1;
       wire [UQ_W-1:0] pn_trn_entry3_q = pn_trn_entry1_q + {{(UQ_W - 2) {1'b0}}, 2'd2};
 
       // TAKE
-      wire [1:0] pn_trn_take = pn_wgt_op_take[2*j+:2];
+      // Each stage slot picks one source (a stage op or a column entry) by
+      // one-hot selects of the take bits and the registered valid bits, and
+      // is valid when its source is. The take passes one AND-OR level to the
+      // select and one to the slot.
+      wire pn_trn_take0 = pn_wgt_op_take[2*j];
+      wire pn_trn_take1 = pn_wgt_op_take[2*j+1];
+      wire pn_trn_keep = ~pn_trn_take0;
+      wire pn_trn_one = pn_trn_take0 & ~pn_trn_take1;
+
+      wire pn_trn_slot0_stage0 = pn_trn_keep & pn_trn_held0_q;
+      wire pn_trn_slot0_stage1 = pn_trn_one & pn_trn_held1_q;
+      wire pn_trn_slot0_column0 = pn_trn_take1 | (pn_trn_take0 & ~pn_trn_held1_q) |
+                                  (pn_trn_keep & ~pn_trn_held0_q);
+      wire pn_trn_slot1_stage1 = pn_trn_keep & pn_trn_held1_q;
+      wire pn_trn_slot1_column0 = (pn_trn_keep & pn_trn_held0_q & ~pn_trn_held1_q) |
+                                  (pn_trn_one & pn_trn_held1_q);
+      wire pn_trn_slot1_column1 = pn_trn_slot0_column0;
+
+      wire [1:0] pn_trn_valid_next = {
+        pn_trn_slot1_stage1 | (pn_trn_slot1_column0 & pn_trn_more1_q) |
+            (pn_trn_slot1_column1 & pn_trn_more2_q),
+        pn_trn_slot0_stage0 | pn_trn_slot0_stage1 | (pn_trn_slot0_column0 & pn_trn_more1_q)
+      };
+      wire [OP_W-1:0] pn_trn_op0_next = ({OP_W{pn_trn_slot0_stage0}} & pn_trn_stage0_q) |
+                                        ({OP_W{pn_trn_slot0_stage1}} & pn_trn_stage1_q) |
+                                        ({OP_W{pn_trn_slot0_column0}} & pn_trn_column0_q);
+      wire [OP_W-1:0] pn_trn_op1_next = ({OP_W{pn_trn_slot1_stage1}} & pn_trn_stage1_q) |
+                                        ({OP_W{pn_trn_slot1_column0}} & pn_trn_column0_q) |
+                                        ({OP_W{pn_trn_slot1_column1}} & pn_trn_column1_q);
+      wire [UQP_W-1:0] pn_trn_take_ptr_next = ({UQP_W{pn_trn_keep}} & pn_trn_take_ptr_q) |
+                                              ({UQP_W{pn_trn_one}} & pn_trn_take_ptr1_q) |
+                                              ({UQP_W{pn_trn_take1}} & pn_trn_take_ptr2_q);
+      wire [UQ_W-1:0] pn_trn_entry1_next = ({UQ_W{pn_trn_keep}} & pn_trn_entry1_q) |
+                                           ({UQ_W{pn_trn_one}} & pn_trn_entry2_q) |
+                                           ({UQ_W{pn_trn_take1}} & pn_trn_entry3_q);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pn_trn_stage_valid_q <= 2'b00;
           pn_trn_take_ptr_q <= {UQP_W{1'b0}};
           pn_trn_entry1_q <= {{(UQ_W - 1) {1'b0}}, 1'b1};
-        end else if (pn_trn_take[1]) begin
-          pn_trn_stage_valid_q <= pn_trn_two_valid_q;
-          pn_trn_take_ptr_q <= pn_trn_take_ptr2_q;
-          pn_trn_entry1_q <= pn_trn_entry3_q;
-        end else if (pn_trn_take[0]) begin
-          pn_trn_stage_valid_q <= pn_trn_one_valid_q;
-          pn_trn_take_ptr_q <= pn_trn_take_ptr1_q;
-          pn_trn_entry1_q <= pn_trn_entry2_q;
         end else begin
-          pn_trn_stage_valid_q <= pn_trn_keep_valid_q;
+          pn_trn_stage_valid_q <= pn_trn_valid_next;
+          pn_trn_take_ptr_q <= pn_trn_take_ptr_next;
+          pn_trn_entry1_q <= pn_trn_entry1_next;
         end
       end
 
       always @(posedge clk) begin
-        if (pn_trn_take[1]) begin
-          pn_trn_stage_op_q <= pn_trn_two_op_q;
-        end else if (pn_trn_take[0]) begin
-          pn_trn_stage_op_q <= pn_trn_one_op_q;
-        end else begin
-          pn_trn_stage_op_q <= pn_trn_keep_op_q;
-        end
+        pn_trn_stage_op_q <= {pn_trn_op1_next, pn_trn_op0_next};
       end
 
       assign pn_trn_take_q[j*UQP_W+:UQP_W] = pn_trn_take_ptr_q;
