@@ -243,8 +243,8 @@ module pn_trn #(
 
   // OP STAGES
   // Each lane owns one column of the queue, a take pointer and a stage of two
-  // ops. The next stage is formed from registers for each take count, so the
-  // lane's take only selects it.
+  // ops. The stage loads from registers only, and the lane's take reaches it
+  // through the slot selects alone.
   wire [BANKS*UQP_W-1:0] pn_trn_take_q;
 
   generate
@@ -266,7 +266,7 @@ module pn_trn #(
         end
       end
 
-      // column entries behind the stage
+      // the two column entries behind the stage
       wire pn_trn_held0_q = pn_trn_stage_valid_q[0];
       wire pn_trn_held1_q = pn_trn_stage_valid_q[1];
       wire [OP_W-1:0] pn_trn_stage0_q = pn_trn_stage_op_q[0+:OP_W];
@@ -282,9 +282,9 @@ module pn_trn #(
       wire pn_trn_pending2_q = pn_trn_pending_q > {{(UQP_W - 1) {1'b0}}, 1'b1};
       wire pn_trn_pending3_q = pn_trn_pending_q > {{(UQP_W - 2) {1'b0}}, 2'd2};
       wire pn_trn_pending4_q = pn_trn_pending_q > {{(UQP_W - 2) {1'b0}}, 2'd3};
-      wire pn_trn_more1_q = pn_trn_held1_q ? pn_trn_pending3_q :
+      wire pn_trn_column0_valid_q = pn_trn_held1_q ? pn_trn_pending3_q :
                             pn_trn_held0_q ? pn_trn_pending2_q : pn_trn_pending1_q;
-      wire pn_trn_more2_q = pn_trn_held1_q ? pn_trn_pending4_q :
+      wire pn_trn_column1_valid_q = pn_trn_held1_q ? pn_trn_pending4_q :
                             pn_trn_held0_q ? pn_trn_pending3_q : pn_trn_pending2_q;
 
       wire [UQP_W-1:0] pn_trn_take_ptr1_q = pn_trn_take_ptr_q + 1'b1;
@@ -295,8 +295,8 @@ module pn_trn #(
       // TAKE
       // Each stage slot picks one source (a stage op or a column entry) by
       // one-hot selects of the take bits and the registered valid bits, and
-      // is valid when its source is. The take passes one AND-OR level to the
-      // select and one to the slot.
+      // is valid when its source is. Only the selects and the slot mux lie
+      // after the take.
       wire pn_trn_take0 = pn_wgt_op_take[2*j];
       wire pn_trn_take1 = pn_wgt_op_take[2*j+1];
       wire pn_trn_keep = ~pn_trn_take0;
@@ -312,9 +312,9 @@ module pn_trn #(
       wire pn_trn_slot1_column1 = pn_trn_slot0_column0;
 
       wire [1:0] pn_trn_valid_next = {
-        pn_trn_slot1_stage1 | (pn_trn_slot1_column0 & pn_trn_more1_q) |
-            (pn_trn_slot1_column1 & pn_trn_more2_q),
-        pn_trn_slot0_stage0 | pn_trn_slot0_stage1 | (pn_trn_slot0_column0 & pn_trn_more1_q)
+        pn_trn_slot1_stage1 | (pn_trn_slot1_column0 & pn_trn_column0_valid_q) |
+            (pn_trn_slot1_column1 & pn_trn_column1_valid_q),
+        pn_trn_slot0_stage0 | pn_trn_slot0_stage1 | (pn_trn_slot0_column0 & pn_trn_column0_valid_q)
       };
       wire [OP_W-1:0] pn_trn_op0_next = ({OP_W{pn_trn_slot0_stage0}} & pn_trn_stage0_q) |
                                         ({OP_W{pn_trn_slot0_stage1}} & pn_trn_stage1_q) |
