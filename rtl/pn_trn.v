@@ -311,10 +311,12 @@ module pn_trn #(
                                   (pn_trn_one & pn_trn_held1_q);
       wire pn_trn_slot1_column1 = pn_trn_slot0_column0;
 
+      // A valid column entry makes a slot valid whatever it picks, because
+      // column entry 1 is valid only with entry 0.
       wire [1:0] pn_trn_valid_next = {
         pn_trn_slot1_stage1 | (pn_trn_slot1_column0 & pn_trn_column0_valid_q) |
-            (pn_trn_slot1_column1 & pn_trn_column1_valid_q),
-        pn_trn_slot0_stage0 | pn_trn_slot0_stage1 | (pn_trn_slot0_column0 & pn_trn_column0_valid_q)
+            pn_trn_column1_valid_q,
+        pn_trn_slot0_stage0 | pn_trn_slot0_stage1 | pn_trn_column0_valid_q
       };
       wire [OP_W-1:0] pn_trn_op0_next = ({OP_W{pn_trn_slot0_stage0}} & pn_trn_stage0_q) |
                                         ({OP_W{pn_trn_slot0_stage1}} & pn_trn_stage1_q) |
