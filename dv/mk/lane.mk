@@ -5,7 +5,7 @@
 # a check of the testbench. This file is read before work.mk, so the trace
 # names are listed here and checked against work.mk's lists when the sweep
 # runs.
-LANE_SIZES := 2 3 4
+LANE_SIZES := 1 2 3 4
 LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3
 LANE_TIMEOUT := 3600
 

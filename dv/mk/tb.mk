@@ -62,3 +62,5 @@ TESTS += uq_full_small
 uq_full_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 29 $(addprefix -G,$(SMALL_TOP)) +TEST=uq_full
 TESTS += dual_misp_small
 dual_misp_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 30 $(addprefix -G,$(SMALL_TOP)) +TEST=dual_misp
+TESTS += random_mix_lane16
+random_mix_lane16_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 33 -GLANE_W=4 +TEST=random_mix
