@@ -61,8 +61,10 @@ elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
 	@echo "elab clean"
 
 # SYNTHESIS
+# The full-size run adds the setup margin of syn/synth_margin.sdc.
 synth: | build/synth
-	$(SYNTH) pn_bpu $(RTL_F) syn/pn_bpu.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
+	cat syn/pn_bpu.sdc syn/synth_margin.sdc > build/synth/pn_bpu_margin.sdc
+	$(SYNTH) pn_bpu $(RTL_F) build/synth/pn_bpu_margin.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
 
 # LAYOUT
@@ -71,7 +73,7 @@ synth: | build/synth
 # depth, ring, update queue and lane are as delivered, so the P1 sum, ring
 # restore and lane op paths keep their full logic depth. pn_wgt, pn_sum and
 # pn_trn keep their hierarchy for the testbench's bound monitors.
-PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4
+PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4 LANE_W=1
 PNR_KEEP := pn_wgt pn_sum pn_trn
 PNR_DIR := build/pnr
 PNR_WORK := $(abspath $(PNR_DIR)/flow)
