@@ -40,3 +40,19 @@ lane_sweep: $(LANE_STATUS)
 	  $(error lane.mk misses traces: $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)))))
 	@python3 dv/scripts/sweep_table.py --sizes $(LANE_SIZES) --runs $(LANE_TRACES) stress | tee build/test/lane_sweep.txt; \
 	  exit $${PIPESTATUS[0]}
+
+# LANE CELLS
+# make lane_cells synthesizes the weight store alone at each lane size, with
+# the RAMs as macros, and prints its cells and registers.
+LANE_F := rtl/pn_wgt.f
+
+build/lane_cells/%/synth.log: FORCE
+	@mkdir -p $(@D)
+	$(SYNTH) pn_wgt $(LANE_F) syn/pn_bpu.sdc $(@D) -define PN_ASAP7 -parameter LANE_W=$* \
+	  > $@ 2>&1 || { tail -20 $@; exit 1; }
+
+.PHONY: lane_cells
+lane_cells: $(foreach w,$(LANE_SIZES),build/lane_cells/$(w)/synth.log)
+	@for w in $(LANE_SIZES); do \
+	  echo "LANE_W=$$w $$(grep -h '^cells \|^registers ' build/lane_cells/$$w/synth.log | tr '\n' ' ')"; \
+	done | tee build/lane_cells/summary.txt

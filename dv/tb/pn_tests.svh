@@ -311,7 +311,8 @@ class pn_tests;
     env.backend.p_misp = 2;
     env.backend.sqa_on = 0;
     env.backend.flush_on = 0;
-    for (int k = 0; k < 60; k++) begin
+    // Training stalls slow the back end, so the loop runs until the case count is reached.
+    for (int k = 0; k < 600 && env.sb.count("misp_older_after_younger") < 10; k++) begin
       int a;
       int b;
       env.run($urandom_range(10, 40));
@@ -335,7 +336,8 @@ class pn_tests;
   task res_commit();
     env.backend.sqa_on = 0;
     env.backend.flush_on = 0;
-    for (int k = 0; k < 200; k++) begin
+    for (int k = 0; k < 2000 && (k < 200 || env.sb.count("resolve_commit_same_cycle") < 20 ||
+                                 env.sb.count("resolve_commit_same_cycle_misp") < 20); k++) begin
       int guard = 0;
       env.backend.commit_on = 0;
       env.backend.resolve_on = 0;
