@@ -73,7 +73,7 @@ synth: | build/synth
 # depth, ring, update queue and lane are as delivered, so the P1 sum, ring
 # restore and lane op paths keep their full logic depth. pn_wgt, pn_sum and
 # pn_trn keep their hierarchy for the testbench's bound monitors.
-PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4 LANE_W=1
+PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4 LANE_W=3
 PNR_KEEP := pn_wgt pn_sum pn_trn
 PNR_DIR := build/pnr
 PNR_WORK := $(abspath $(PNR_DIR)/flow)

@@ -26,7 +26,7 @@ H         31       history length; weight banks 0..H, bank 0 is the bias
 LOG2N     10       rows per bank are N = 2^LOG2N
 RING_W    6        branches in flight are RING = 2^RING_W, tags are RING_W bits
 UQ_W      4        update queue entries are UQ = 2^UQ_W
-LANE_W    1        each training lane holds LANE = 2^LANE_W weights
+LANE_W    3        each training lane holds LANE = 2^LANE_W weights
 WGT_W     8        weight, two's complement, -128 to +127
 SUM_W     14       partial sums and y, two's complement
 THETA     73       training threshold at reset, floor(1.93 H + 14)

@@ -103,7 +103,8 @@ pn_wgt_wait_q              BANKS*UQ      trn     bit j*UQ+q: a lane-j entry that
                                                  oldest from queue entry q (from registers)
 pn_wgt_take_now            2*BANKS       (obs)   the op taken as bit 2j+k took effect at
                                                  once, on a held weight
-pn_wgt_take_slot           2*BANKS*      (obs)   lane entry that a deferred op joined
+pn_wgt_take_slot           2*BANKS*      (obs)   lane entry that the op joined (deferred)
+                                                 or stepped (at once)
                            LANE_W
 pn_wgt_arrive              BANKS*LANE    (obs)   bit j*LANE+e: the old value of entry e of
                                                  lane j arrived; every op deferred into it
@@ -304,7 +305,8 @@ cycle (arrive), the entry becomes known and dirty when its value changed, and
 its deferred ops take effect in that cycle.
 
 Sub-bank access. Each sub-bank has a want register naming the lane's next
-access on it: a read for a waiting entry ahead of a write-back of a dirty
+access on it, as a one-hot entry and a write flag, with the entry's row as the
+address: a read for a waiting entry ahead of a write-back of a dirty
 entry. The want is served on a sub-bank that no prediction read uses, or in
 place of a prediction read of the same row for a write-back (the read is served
 from the lane), or on a sub-bank whose prediction read is of the row the lane
@@ -325,13 +327,26 @@ prediction read is served from the lane and frees the sub-bank. A cover counts
 only while its entry still holds the row with its value, which is checked from
 registers in every cycle.
 
-Replacement. A free entry is chosen among those not recently used, from a
-rotating pointer, and the recent bits clear when every free entry is recent.
-The entry of op 1's row is replaced only when no other entry is free.
+Replacement. Two victim candidates are chosen from registers in every cycle:
+the first free entry from a rotating pointer up, preferring entries not
+recently used, and the last free entry before the pointer (or the first from
+the pointer when that is the first candidate). Op 0, or a lone allocating op,
+takes the first candidate and op 1 the second. A free entry that holds an op's
+row is passed over. The recent bits clear when an allocation by op 0 or a fill
+finds every free entry recent. A cover is dropped when its entry is given
+another row.
 
 Clear sweep. The sweep writes zero to every sub-bank row, all sub-banks in
 parallel, and the lanes take no op and issue no access while it runs. Lanes
 are empty when it starts, because it follows reset.
+
+Lane size. LANE_W = 3, eight entries a lane, is the smallest size that keeps
+every target of ``make targets``. Two entries keep retire stalls under 1% on
+every program trace at two commits a cycle, but only eight keep the
+throughput trace free of refused cycles.
+``make lane_sweep`` measured it over every program and threshold trace in full
+and a stress trace in which every commit trains, and ``make synth`` gave the
+cells (see the workload note, Lane size, for the table).
 
 Lane back-pressure reaches the request port only through the chain full update
 queue, then low commit ready, then a full ring. The chain ends because a full

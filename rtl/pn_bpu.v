@@ -5,7 +5,7 @@ module pn_bpu #(
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     input wire clk,
     input wire rst_n,

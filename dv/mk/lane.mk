@@ -6,10 +6,10 @@
 # names are listed here and checked against work.mk's lists when the sweep
 # runs.
 LANE_SIZES := 1 2 3 4
-LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3
+LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3 throughput
 LANE_TIMEOUT := 3600
 
-lane_test = $(if $(filter threshold_%,$(1)),threshold,program)
+lane_test = $(if $(filter threshold_%,$(1)),threshold,$(if $(filter throughput,$(1)),throughput,program))
 
 # The stress trace has two branches in every block on a 256-block footprint,
 # so slot 0 keeps falling through while every commit trains, and its branches
@@ -36,8 +36,8 @@ $(foreach w,$(LANE_SIZES),\
 
 .PHONY: lane_sweep
 lane_sweep: $(LANE_STATUS)
-	$(if $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS))),\
-	  $(error lane.mk misses traces: $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)))))
+	$(if $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)) throughput),\
+	  $(error lane.mk misses traces: $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)) throughput)))
 	@python3 dv/scripts/sweep_table.py --sizes $(LANE_SIZES) --runs $(LANE_TRACES) stress | tee build/test/lane_sweep.txt; \
 	  exit $${PIPESTATUS[0]}
 

@@ -5,7 +5,7 @@
 module pn_wgt_effect #(
     parameter integer BANKS  = 32,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     input  logic                                   clk,
     input  logic                                   rst_n,
@@ -54,7 +54,7 @@ module pn_wgt_chk #(
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     clk,
     rst_n,
@@ -274,7 +274,7 @@ module pn_wgt_lane_chk #(
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     clk,
     rst_n,
@@ -378,7 +378,7 @@ module pn_wgt_value_chk #(
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     clk,
     rst_n,

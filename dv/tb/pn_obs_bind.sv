@@ -3,7 +3,7 @@
 module pn_wgt_obs #(
     parameter integer BANKS  = 32,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 ) (
     input logic                            clk,
     input logic                            rst_n,

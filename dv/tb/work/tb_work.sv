@@ -3,7 +3,7 @@ module tb_work #(
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4,
-    parameter integer LANE_W = 1
+    parameter integer LANE_W = 3
 );
 
   logic clk = 1'b0;

@@ -6,7 +6,7 @@ module tb_wgt;
   parameter integer LOG2N = 10;
   parameter integer RING_W = 6;
   parameter integer UQ_W = 4;
-  parameter integer LANE_W = 1;
+  parameter integer LANE_W = 3;
 
   localparam integer WGT_W = 8;
   localparam integer BANKS = H + 1;
