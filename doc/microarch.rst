@@ -365,3 +365,30 @@ at allocation and set when a misprediction of the entry wins a redirect. A
 squash-after of an entry reads both checkpoint RAMs and takes the flipped state
 when the flag is set, because the surviving path then carries the opposite
 direction.
+
+Timing
+------
+
+``make synth`` synthesizes the full design at 400 MHz against the ASAP7 slow
+corner with a setup uncertainty of 250 ps (``syn/synth_margin.sdc``), so every
+path keeps a tenth of the cycle beyond the estimate of the layout. Inputs
+arrive at 30% of the cycle and outputs are due at 70%. These are the five worst
+paths of the estimate, with their slack to the 2,500 ps clock:
+
+==  =========================================  ====================================  ======
+#   from                                       to                                    slack
+==  =========================================  ====================================  ======
+1   ``pn_res_tag[8]``                          ``pn_req_ready_p0`` (port)            281 ps
+2   ``pn_res_tag[3]``                          lane 19 ``pn_wgt_cover_valid_q[1]``   317 ps
+3   ``pn_res_tag[3]``                          lane 17 ``pn_wgt_cover_valid_q[2]``   317 ps
+4   ``pn_res_tag[3]``                          lane 19 ``pn_wgt_cover_valid_q[3]``   320 ps
+5   ``pn_res_tag[3]``                          lane 4 ``pn_wgt_cover_valid_q[1]``    321 ps
+==  =========================================  ====================================  ======
+
+Path 1 is the redirect term of request ready (Recovery in the interface
+specification). Paths 2 to 5 run from a resolution through the winner select,
+the redirect term of ready and the request fire into a lane's cover register.
+The first path that starts at a register ends at the read data of the
+registers (``pn_wgt_sweep_q`` to ``pn_csr_prdata_q``, 346 ps). The lane's op
+path starts at the op stage registers of ``pn_trn`` and is not in the list of
+worst paths that the estimate reports.
