@@ -18,6 +18,7 @@ module pn_wgt_obs #(
 
   logic [UQ-1:0] pending[BANKS][LANE];
   logic [BANKS*UQ-1:0] done;
+  int q;
 
   initial pn_obs_pkg::wgt_bound = 1;
 
@@ -29,7 +30,7 @@ module pn_wgt_obs #(
       for (int j = 0; j < BANKS; j++) begin
         for (int k = 0; k < 2; k++) begin
           if (take[2*j+k]) begin
-            int q = int'(take_entry[(2*j+k)*UQ_W+:UQ_W]);
+            q = int'(take_entry[(2*j+k)*UQ_W+:UQ_W]);
             if (take_now[2*j+k]) done[j*UQ+q] = 1'b1;
             else pending[j][take_slot[(2*j+k)*LANE_W+:LANE_W]][q] = 1'b1;
           end
