@@ -107,7 +107,7 @@ KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 # The unbounded task "prove" runs in CI only where it closes in seconds; the
 # others run by hand.
 FORMAL := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
-FORMAL_PROVE := sum/sum
+FORMAL_PROVE := sum/sum rcv/rcv
 
 formal: $(foreach f,$(FORMAL),build/formal/$(subst /,.,$(f)).log) \
         $(foreach f,$(FORMAL_PROVE),build/formal/$(subst /,.,$(f)).prove)

@@ -13,4 +13,5 @@ dv/sva/pn_trk_chk.sv
 dv/sva/pn_rcv_chk.sv
 dv/sva/pn_trn_chk.sv
 dv/sva/pn_csr_chk.sv
+dv/sva/pn_bpu_inv_chk.sv
 dv/tb/tb_top.sv

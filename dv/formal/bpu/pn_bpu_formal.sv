@@ -1,0 +1,231 @@
+// Whole block under a port environment that keeps the interface rules; the
+// properties are the assertions of the bound invariant checker.
+module pn_bpu_formal #(
+    parameter integer H      = 3,
+    parameter integer LOG2N  = 3,
+    parameter integer RING_W = 3,
+    parameter integer UQ_W   = 2
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire pn_req_valid_p0,
+    input wire [38:0] pn_req_addr_p0,
+    input wire [1:0] pn_req_slot_valid_p0,
+    input wire [7:0] pn_req_slot_offset_p0,
+    input wire [1:0] pn_res_valid,
+    input wire [2*RING_W-1:0] pn_res_tag,
+    input wire [1:0] pn_res_taken,
+    input wire pn_sqa_valid,
+    input wire [RING_W-1:0] pn_sqa_tag,
+    input wire [1:0] pn_cmt_valid,
+    input wire [2*RING_W-1:0] pn_cmt_tag,
+    input wire [1:0] pn_cmt_taken,
+    input wire pn_flush,
+    input wire pn_apb_psel,
+    input wire pn_apb_penable,
+    input wire pn_apb_pwrite,
+    input wire [11:0] pn_apb_paddr,
+    input wire [31:0] pn_apb_pwdata
+);
+
+  localparam integer TAG_W = RING_W;
+  localparam integer RING = 1 << RING_W;
+  localparam integer PTR_W = RING_W + 1;
+
+  wire pn_req_ready_p0;
+  wire pn_rsp_valid_p2;
+  wire [1:0] pn_rsp_slot_valid_p2;
+  wire [1:0] pn_rsp_taken_p2;
+  wire [27:0] pn_rsp_y_p2;
+  wire [2*RING_W-1:0] pn_rsp_tag_p2;
+  wire [H-1:0] pn_rsp_hist_p2;
+  wire pn_cmt_ready;
+  wire [31:0] pn_apb_prdata;
+  wire pn_apb_pready;
+  wire pn_apb_pslverr;
+
+  pn_bpu #(
+      .H(H),
+      .LOG2N(LOG2N),
+      .RING_W(RING_W),
+      .UQ_W(UQ_W)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pn_req_valid_p0(pn_req_valid_p0),
+      .pn_req_ready_p0(pn_req_ready_p0),
+      .pn_req_addr_p0(pn_req_addr_p0),
+      .pn_req_slot_valid_p0(pn_req_slot_valid_p0),
+      .pn_req_slot_offset_p0(pn_req_slot_offset_p0),
+      .pn_rsp_valid_p2(pn_rsp_valid_p2),
+      .pn_rsp_slot_valid_p2(pn_rsp_slot_valid_p2),
+      .pn_rsp_taken_p2(pn_rsp_taken_p2),
+      .pn_rsp_y_p2(pn_rsp_y_p2),
+      .pn_rsp_tag_p2(pn_rsp_tag_p2),
+      .pn_rsp_hist_p2(pn_rsp_hist_p2),
+      .pn_res_valid(pn_res_valid),
+      .pn_res_tag(pn_res_tag),
+      .pn_res_taken(pn_res_taken),
+      .pn_sqa_valid(pn_sqa_valid),
+      .pn_sqa_tag(pn_sqa_tag),
+      .pn_cmt_valid(pn_cmt_valid),
+      .pn_cmt_ready(pn_cmt_ready),
+      .pn_cmt_tag(pn_cmt_tag),
+      .pn_cmt_taken(pn_cmt_taken),
+      .pn_flush(pn_flush),
+      .pn_apb_psel(pn_apb_psel),
+      .pn_apb_penable(pn_apb_penable),
+      .pn_apb_pwrite(pn_apb_pwrite),
+      .pn_apb_paddr(pn_apb_paddr),
+      .pn_apb_pwdata(pn_apb_pwdata),
+      .pn_apb_prdata(pn_apb_prdata),
+      .pn_apb_pready(pn_apb_pready),
+      .pn_apb_pslverr(pn_apb_pslverr)
+  );
+
+  // RESET
+  reg started = 1'b0;
+  always @(posedge clk) started <= 1'b1;
+  always @(*) assume (rst_n == started);
+
+  // LIVE BRANCHES AS THE CHECKER TRACKS THEM
+  wire [TAG_W-1:0] head = dut.u_pn_bpu_inv_chk.head_q;
+  wire [PTR_W-1:0] occ = dut.u_pn_bpu_inv_chk.occ_q;
+  wire [RING-1:0] fresh = dut.u_pn_bpu_inv_chk.fresh_q;
+  wire [RING-1:0] resolved = dut.u_pn_bpu_inv_chk.resolved_q;
+  wire [RING-1:0] outcome = dut.u_pn_bpu_inv_chk.outcome_q;
+  wire event_found = dut.u_pn_bpu_inv_chk.event_found;
+  wire [PTR_W-1:0] winner_age = dut.u_pn_bpu_inv_chk.winner_age;
+
+  function automatic age_below(input [TAG_W-1:0] tag, input [TAG_W-1:0] base,
+                               input [PTR_W-1:0] count);
+    reg [TAG_W-1:0] age;
+    begin
+      age = tag - base;
+      age_below = {1'b0, age} < count;
+    end
+  endfunction
+
+  // RESOLUTIONS AND SQUASH-AFTER
+  // Each live branch is resolved once, from the cycle after its response;
+  // a squash-after names a live branch whose response has gone out.
+  wire [TAG_W-1:0] res_tag_0 = pn_res_tag[0+:TAG_W];
+  wire [TAG_W-1:0] res_tag_1 = pn_res_tag[TAG_W+:TAG_W];
+
+  always @(*) begin
+    if (pn_res_valid[0])
+      assume (age_below(res_tag_0, head, occ) && !fresh[res_tag_0] && !resolved[res_tag_0]);
+    if (pn_res_valid[1])
+      assume (age_below(res_tag_1, head, occ) && !fresh[res_tag_1] && !resolved[res_tag_1]);
+    assume (!(pn_res_valid == 2'b11 && res_tag_0 == res_tag_1));
+    if (pn_sqa_valid) assume (age_below(pn_sqa_tag, head, occ) && !fresh[pn_sqa_tag]);
+  end
+
+  // COMMITS
+  // Slot 0 carries the oldest live branch and slot 1 the next, each resolved
+  // by this cycle with its resolution's outcome. A branch younger than this
+  // cycle's mispredicting resolution or squash-after is on the wrong path and
+  // never commits.
+  genvar k;
+  generate
+    for (k = 0; k < 2; k = k + 1) begin : g_commit
+      wire [TAG_W-1:0] tag = pn_cmt_tag[k*TAG_W+:TAG_W];
+      wire hit_0 = pn_res_valid[0] && res_tag_0 == tag;
+      wire hit_1 = pn_res_valid[1] && res_tag_1 == tag;
+      wire known = resolved[tag] || hit_0 || hit_1;
+      wire result = hit_0 ? pn_res_taken[0] : hit_1 ? pn_res_taken[1] : outcome[tag];
+
+      always @(*) begin
+        if (pn_cmt_valid[k]) begin
+          assume (tag == head + k);
+          assume (occ > k);
+          assume (known);
+          assume (pn_cmt_taken[k] == result);
+          assume (!event_found || winner_age >= k);
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) assume (!pn_cmt_valid[1] || pn_cmt_valid[0]);
+
+  // REQUESTS
+  always @(*) begin
+    if (pn_req_valid_p0 && pn_req_slot_valid_p0[1])
+      assume (pn_req_slot_valid_p0[0] && pn_req_slot_offset_p0[7:4] > pn_req_slot_offset_p0[3:0]);
+  end
+
+  // APB3 MASTER
+  reg apb_busy_q = 1'b0;
+  reg apb_write_q;
+  reg [11:0] apb_addr_q;
+  reg [31:0] apb_data_q;
+
+  always @(posedge clk) begin
+    apb_busy_q  <= pn_apb_psel && !(pn_apb_penable && pn_apb_pready);
+    apb_write_q <= pn_apb_pwrite;
+    apb_addr_q  <= pn_apb_paddr;
+    apb_data_q  <= pn_apb_pwdata;
+  end
+
+  always @(*) begin
+    assume (!pn_apb_penable || pn_apb_psel);
+    assume (pn_apb_penable == apb_busy_q || !pn_apb_psel);
+    if (apb_busy_q) begin
+      assume (pn_apb_psel);
+      assume (pn_apb_pwrite == apb_write_q);
+      assume (pn_apb_paddr == apb_addr_q);
+      assume (pn_apb_pwdata == apb_data_q);
+    end
+  end
+
+  // PROPERTIES
+  // The checker's conditions, asserted in the cycle they describe. A task
+  // picks its group with a define.
+`ifdef CHECK_RECOVERY
+  always @(*) begin
+    assert (dut.u_pn_bpu_inv_chk.ok_sr_path);
+    assert (dut.u_pn_bpu_inv_chk.ok_sg_path);
+    assert (dut.u_pn_bpu_inv_chk.ok_ring_bound);
+    assert (dut.u_pn_bpu_inv_chk.ok_rsp_valid);
+    assert (dut.u_pn_bpu_inv_chk.ok_rsp_slots);
+    assert (dut.u_pn_bpu_inv_chk.ok_rsp_hist);
+    assert (dut.u_pn_bpu_inv_chk.ok_rsp_slot_0);
+    assert (dut.u_pn_bpu_inv_chk.ok_rsp_slot_1);
+    assert (dut.u_pn_bpu_inv_chk.ok_winner);
+    assert (dut.u_pn_bpu_inv_chk.ok_winner_tag);
+  end
+`endif
+
+`ifdef CHECK_TRAINING
+  always @(*) begin
+    assert (dut.u_pn_bpu_inv_chk.ok_take_expected);
+    assert (dut.u_pn_bpu_inv_chk.ok_take_op);
+    assert (dut.u_pn_bpu_inv_chk.ok_effect_expected);
+    assert (dut.u_pn_bpu_inv_chk.ok_push_free);
+  end
+`endif
+
+`ifdef CHECK_WEIGHTS
+  always @(*) begin
+    assert (dut.u_pn_bpu_inv_chk.ok_weight_read_0);
+    assert (dut.u_pn_bpu_inv_chk.ok_weight_read_1);
+  end
+`endif
+
+  // REACHED CASES
+  always @(*) begin
+    if (rst_n) begin
+      cover (occ == RING);
+      cover (dut.u_pn_bpu_inv_chk.redirect && occ == RING);
+      cover (dut.u_pn_bpu_inv_chk.redirect && !dut.u_pn_bpu_inv_chk.winner_keep);
+      cover (dut.u_pn_bpu_inv_chk.redirect && dut.u_pn_bpu_inv_chk.winner_keep);
+      cover (pn_flush && occ != 0);
+      cover (dut.u_pn_bpu_inv_chk.trains == 2'b11);
+      cover (dut.u_pn_bpu_inv_chk.pending_q[0] != 0 && dut.u_pn_bpu_inv_chk.pending_q[1] != 0 &&
+             dut.u_pn_bpu_inv_chk.pending_q[2] != 0 && dut.u_pn_bpu_inv_chk.pending_q[3] != 0);
+      cover (pn_cmt_valid[0] && !pn_cmt_ready && dut.u_pn_bpu_inv_chk.settled);
+    end
+  end
+
+endmodule
