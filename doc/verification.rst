@@ -42,7 +42,10 @@ at the falling edge. A test fails if a monitor is not bound.
 ``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags every
 protocol error of the interface specification (Protocol errors) and the APB3
 handshake rules. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
-their assertions run in every top-level test.
+their assertions run in every top-level test. ``dv/sva/pn_bpu_inv_chk.sv`` is
+bound into ``pn_bpu`` as well and checks the invariants of the whole block
+against a shadow of its own (see Formal), so every test also runs the
+properties that the block-level proof covers.
 
 Reference model
 ---------------
@@ -301,13 +304,15 @@ Formal
 ------
 
 ``make formal`` runs SymbiYosys on every ``dv/formal/*/*.sby`` at H = 3,
-LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task, which CI
-runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt), and an
-unbounded task with ``abc pdr``, which we run by hand. A small wrapper
-instantiates the unit, drives its inputs freely and constrains them only by
-the rules of the interface specification. The properties of sum, trk and wgt
-are also concurrent assertions in the bound checkers of those units, so the
-simulator checks them in every test at the delivered size.
+LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task ``bmc``,
+which CI runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt and
+the whole block). The unbounded task
+``prove`` (``abc pdr``) runs in CI for sum and rcv, which close in seconds,
+and by hand for the others. A small wrapper instantiates the unit, drives its
+inputs freely and constrains them only by the rules of the interface
+specification. The properties of sum, trk and wgt are also concurrent
+assertions in the bound checkers of those units, so the simulator checks them
+in every test at the delivered size.
 
 =======  ==============================================  =====  ==============  ========
 proof    property                                        depth  unbounded       bmc time
@@ -326,15 +331,122 @@ trk      the checkpoint read for a redirect winner is    16     open at 10 min  
 wgt      a tracked weight read by a block or written     6      open at 7 min   150 s
          back equals its value with every reported op
          applied as one saturating step
+rcv      the oldest mispredicting live resolution or     8      proved (2 s)    4 s
+         live squash-after wins, a misprediction beats
+         a squash-after of its own branch, a flush
+         beats both and clears the redirect; tags that
+         are not live are ignored; room, kill, restore
+         and flush load as specified
 =======  ==============================================  =====  ==============  ========
 
 Depth counts cycles from reset, so a depth of 16 covers reset and 15 cycles of
-traffic. The sum and trk proofs together give the recovery invariant: the ring
-returns exactly the state formed at prediction, and that state and every later
-step follow the recurrence along the surviving path.
+traffic.
+
+Whole block
+~~~~~~~~~~~
+
+The files in ``dv/formal/bpu`` prove the invariants on ``pn_bpu`` itself,
+with lanes, tracker, recovery and training together. They share one wrapper,
+which drives every port and reads the block with the invariant checker
+``pn_bpu_inv_chk`` bound in, the same checker that runs in every top-level
+test. The checker keeps a shadow of the interface specification, built from
+the ports and the listed inter-unit signals alone:
+
+* per live branch, by tag: the weights it read (``pn_wgt_w_p1``), its row
+  hashed from the request address, y and d as the shadow computes them, and
+  the direction its surviving path carries (d, flipped once its misprediction
+  wins a redirect);
+* R, G and path along the commits, advanced with the outcome and the weights
+  the branch read;
+* the winner of each cycle's events by the rule of the specification, and the
+  live branches that survive it;
+* the update queue, with the H + 1 ops that each training commit pushes at the
+  end of its T1 cycle, decided from y, d, the outcome, and CTRL and THETA as
+  written on APB;
+* a weight table, zero after reset, that applies each op as one saturating step
+  in the cycle the take-effect report names, oldest update first.
+
+The speculative state is R and G carried through every live branch with the
+weights it read and the direction its path keeps, unrolled so that SR[k] is
+R[k - m] plus the weights of the m youngest branches (for m live branches).
+The checker states its properties as conditions (``ok_*``) and asserts each
+with a one-expression concurrent assertion. The wrapper asserts the same
+conditions as immediate assertions in the cycle they describe, because Yosys
+checks a clocked assertion one cycle late, and removes the checker's own.
+
+============ =============================================== ===== ========
+proof        property                                        depth bmc time
+============ =============================================== ===== ========
+bpu/recovery SR and SG equal the shadow in every cycle that  13    258 s
+             does not follow a redirect or flush, so two
+             cycles after each recovery; every response
+             (valid, slots, taken, y, tag, hist) is
+             predicted from that state; at most RING
+             branches live; ``pn_rcv_redirect``, its tag
+             and keep flag match the shadow's winner
+bpu/training every op taken is an op of a pushed update      13    238 s
+             that was not taken before, with the row and
+             sign that the commit's path and G give; every
+             op that takes effect was taken and takes
+             effect once; no update is pushed onto an
+             entry with an op still pending
+bpu/weights  every weight a prediction reads, in every       13    199 s
+             bank and for both slots, equals the shadow
+             table, through the clear sweep
+============ =============================================== ===== ========
+
+The times are wall-clock times with the three running side by side. They run
+with ``smtbmc`` and Bitwuzla, which was several times faster here
+than ``abc bmc3`` (13 cycles of recovery did not finish in 15 minutes with
+``abc bmc3``). No unbounded proof of the whole block was attempted, because the
+relation between the shadow and the ring RAMs is far beyond what ``abc pdr``
+finds in minutes.
+
+The bound follows from the first cycles after reset: reset in cycle 0, the
+synchronizer in cycles 1 and 2, the sweep (N/4 = 2 cycles) in cycles 3 and 4,
+and the first accepted block in cycle 5. Blocks of two branches accepted in
+cycles 5 to 8 fill the ring (eight live branches) in cycle 10, and a
+misprediction or squash-after of a full ring can win in that cycle. SR and SG
+are then checked in cycle 12. The first commit can come in cycle 8, every
+update entry is pending in cycle 11, and commit ready is low with a commit
+waiting in cycle 10. An op takes effect in cycle 10 at the earliest, and the
+weight it changed is read by a block accepted in cycle 11 and compared in
+cycle 12. A depth of 13 (cycles 0 to 12) is therefore the least that reaches a
+full ring with a recovery and a full queue. The ``cover`` task of
+``bpu/recovery`` shows each case reached, at the cycle given:
+
+==============================================  =====
+case                                            cycle
+==============================================  =====
+flush with branches live                        7
+redirect by misprediction, by squash-after      8
+two training commits in one T1 cycle            9
+ring full (eight live branches)                 10
+redirect with the ring full                     10
+commit waiting on commit ready                  10
+four update entries pending (queue full)        11
+==============================================  =====
 
 Notes on the environments:
 
+* bpu keeps the port rules with the checker's live branches: a resolution or
+  squash-after names a live branch whose response went out in an earlier
+  cycle, a branch resolves once and no two resolutions of a cycle share a tag,
+  commits carry the oldest live branches with the outcome of their resolution,
+  requests keep the slot rules, and APB follows the APB3 handshake. A branch
+  younger than a mispredicting resolution or a squash-after of the same cycle
+  is on the wrong path and does not commit in that cycle. Reset is held in
+  cycle 0 only; resets in traffic are left to simulation.
+* In simulation the checker also requires every pushed op to take effect
+  within 96 cycles without an accepted block (``a_effect_bound``), which the
+  proof's bound cannot reach, so ``pn_bpu_formal`` leaves it out.
+* The whole-block proofs keep the lanes at the size the top gives them (16
+  entries), because the top has no lane parameter yet.
+* Weights cannot reach -128 or +127 within 13 cycles of reset, so bpu/weights
+  checks the table, the sweep and the order of the ops, and the limits are
+  checked by wgt (a tracked weight from any value) and, at the delivered
+  size, by ``a_weight_read_0`` and ``a_weight_read_1`` in the tests
+  ``saturate`` and ``neg_min``, which push weights past both limits.
 * trk models the P1 register and the kill of the request pipeline, accepts a
   block only while ready would be high, and issues a redirect only for a live
   branch whose response has gone out, so no checkpoint is read in the cycle it
@@ -350,5 +462,7 @@ Notes on the environments:
   ``a_weight_value_0`` and ``a_weight_value_1`` (``pn_wgt_value_chk``) compare
   every prediction read of every bank against a full table in simulation,
   which covers the longer histories.
+* rcv leaves ring head, occupancy and directions free (occupancy at most RING)
+  and lets resolutions and squash-afters name tags that are not live.
 * The lane is read with Yosys' own Verilog front end, because ``read_slang``
   reports a net with two drivers in the victim select.

@@ -262,7 +262,7 @@ module pn_bpu_inv_chk #(
   logic p1_valid_q;
   logic p1_flushed_q;  // accepted in a flush cycle
   logic [1:0] p1_svalid_q;
-  logic [LOG2N-1:0] p1_row_q[2];
+  logic [1:0][LOG2N-1:0] p1_row_q;
   logic [2*ROWW_W-1:0] p1_expect_q;
   logic redirect_q;
   logic flush_q;

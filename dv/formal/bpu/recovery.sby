@@ -1,33 +1,21 @@
 [tasks]
 bmc
-recovery
-training
-weights
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 13
-recovery: mode bmc
-recovery: depth 13
-training: mode bmc
-training: depth 13
-weights: mode bmc
-weights: depth 13
 cover: mode cover
 cover: depth 13
 
 [engines]
-~cover: abc bmc3
-cover: smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 read_verilog -sv -I . pn_wgt_lane.v
 chparam -set H 3 -set LOG2N 3 -set RING_W 3 -set UQ_W 2 -set LANE_ENTRIES 16 pn_wgt_lane
-bmc: read_slang -I . -Wno-undefined-param-override -D CHECK_RECOVERY -D CHECK_TRAINING -D CHECK_WEIGHTS -f files.f --top pn_bpu_formal
-recovery: read_slang -I . -Wno-undefined-param-override -D CHECK_RECOVERY -f files.f --top pn_bpu_formal
-training: read_slang -I . -Wno-undefined-param-override -D CHECK_TRAINING -f files.f --top pn_bpu_formal
-weights: read_slang -I . -Wno-undefined-param-override -D CHECK_WEIGHTS -f files.f --top pn_bpu_formal
+bmc: read_slang -I . -Wno-undefined-param-override -D CHECK_RECOVERY -f files.f --top pn_bpu_formal
 cover: read_slang -I . -Wno-undefined-param-override -f files.f --top pn_bpu_formal
 chformal -assert -remove a:src=*pn_bpu_inv_chk.sv*
 prep -flatten -top pn_bpu_formal
