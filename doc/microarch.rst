@@ -103,7 +103,8 @@ pn_wgt_wait_q              BANKS*UQ      trn     bit j*UQ+q: a lane-j entry that
                                                  oldest from queue entry q (from registers)
 pn_wgt_take_now            2*BANKS       (obs)   the op taken as bit 2j+k took effect at
                                                  once, on a held weight
-pn_wgt_take_slot           2*BANKS*      (obs)   lane entry that a deferred op joined
+pn_wgt_take_slot           2*BANKS*      (obs)   lane entry that the op joined (deferred)
+                                                 or stepped (at once)
                            LANE_W
 pn_wgt_arrive              BANKS*LANE    (obs)   bit j*LANE+e: the old value of entry e of
                                                  lane j arrived; every op deferred into it
@@ -231,7 +232,10 @@ old value arrives, and a waiting entry records the queue entry of its oldest
 op. Ops of one lane are taken in queue order and entries are freed in queue
 order, so a waiting entry never holds an op older than the oldest entry in use
 (f). Entry f is complete when every lane has taken its op from f and no lane
-entry waits with its oldest op from f (``pn_wgt_wait_q``). Entry f + 1 is
+entry waits with its oldest op from f (``pn_wgt_wait_q``). The wait bits come
+straight from the entries' own registers, so a bit is set in the cycle after
+the take that defers an op, and an entry with count 0 (a cover fill) sets
+none. Entry f + 1 is
 complete when, in addition, every lane has taken its op from f + 1 and no lane
 entry waits with its oldest op from f + 1. Up to two complete entries are freed
 a cycle, one cycle after their last op took effect, as before.
@@ -272,7 +276,13 @@ every entry. Op 1 is taken only with op 0, and:
   and of the same sign joins that entry (count 2); of the other sign it waits.
   With no free entry the op waits;
 * a waiting entry with count 0 (a cover fill, below) takes the sign and first
-  of the first op deferred into it.
+  of the first op deferred into it. When op 0 and op 1 both go to such an
+  entry, op 1 compares its sign with op 0's and waits when they differ.
+
+Two allocations in one cycle need two different free entries. Op 1's victim
+excludes every entry that op 0 matches or allocates, and when op 0 can only
+replace the clean entry that op 1 matches, op 1 is not taken. A cover fill
+allocates only in a cycle in which no op allocates.
 
 Arithmetic is shared: the lane has two step units and four settle units. Step
 unit 0 takes the held value that op 0 matches (one-hot select) and step unit 1
@@ -284,39 +294,59 @@ because rows in a lane are distinct and a sub-bank returns one row. The settle
 unit clamps old +/- count to -128..+127, which equals count saturating steps of
 one sign.
 
-Old values. A waiting entry gets its old value either from a prediction read
-of its row in the same cycle (it rides the read), or from a lane read on an
-idle sub-bank. An entry allocated on the row of a prediction read of the same
+Old values. A waiting entry whose read is not already in flight (arrive clear)
+gets its old value either from a prediction read of its row in the same cycle
+(it rides the read), or from a lane read on an idle sub-bank. The want of the
+next cycle passes over an entry that rides a read in this cycle, and only an
+entry that is still waiting settles and reports its arrival, so every waiting
+entry receives exactly one value. An entry allocated on the row of a prediction read of the same
 cycle rides that read. The value arrives on the sub-bank output in the next
 cycle (arrive), the entry becomes known and dirty when its value changed, and
 its deferred ops take effect in that cycle.
 
 Sub-bank access. Each sub-bank has a want register naming the lane's next
-access on it: a read for a waiting entry ahead of a write-back of a dirty
+access on it, as a one-hot entry and a write flag, with the entry's row as the
+address: a read for a waiting entry ahead of a write-back of a dirty
 entry. The want is served on a sub-bank that no prediction read uses, or in
 place of a prediction read of the same row for a write-back (the read is served
-from the lane), or on a sub-bank whose prediction read is of a cover row. A
-lane may use every sub-bank that no prediction read uses in a cycle. A
-write-back makes the entry clean; it keeps the value and serves reads until it
-is replaced.
+from the lane), or on a sub-bank whose prediction read is of the row the lane
+holds as that sub-bank's cover (the read is served from the lane). A lane may
+use every sub-bank that no prediction read uses in a cycle. A write-back makes
+the entry clean unless an op changes its value in the same cycle; it keeps the
+value and serves reads until it is replaced.
 
 Forwarding. A prediction read of a held row is served from the lane with the
 value at the start of the cycle. The P1 select is one-hot among the four
 sub-bank outputs and the forwarded register, so P1 is one AND-OR level after the
 macros.
 
-Cover fill. A lane access blocked by prediction reads of a row the lane does not
-hold loads that row into a free entry from the read itself (count 0). The row
-then becomes the sub-bank's cover, and its next prediction read is served from
-the lane and frees the sub-bank.
+Cover fill. A lane access blocked by prediction reads of a row that has no
+valid entry in the lane loads that row into a free entry from the read itself
+(count 0). Once held, the row becomes the sub-bank's cover, and its next
+prediction read is served from the lane and frees the sub-bank. A cover counts
+only while its entry still holds the row with its value, which is checked from
+registers in every cycle.
 
-Replacement. A free entry is chosen among those not recently used, from a
-rotating pointer, and the recent bits clear when every free entry is recent.
-The entry of op 1's row is replaced only when no other entry is free.
+Replacement. Two victim candidates are chosen from registers in every cycle:
+the first free entry from a rotating pointer up, preferring entries not
+recently used, and the last free entry before the pointer (or the first from
+the pointer when that is the first candidate). Op 0, or a lone allocating op,
+takes the first candidate and op 1 the second. A free entry that holds an op's
+row is passed over. The recent bits clear when an allocation by op 0 or a fill
+finds every free entry recent. A cover is dropped when its entry is given
+another row.
 
 Clear sweep. The sweep writes zero to every sub-bank row, all sub-banks in
 parallel, and the lanes take no op and issue no access while it runs. Lanes
 are empty when it starts, because it follows reset.
+
+Lane size. LANE_W = 3, eight entries a lane, is the smallest size that keeps
+every target of ``make targets``. Two entries keep retire stalls under 1% on
+every program trace at two commits a cycle, but only eight keep the
+throughput trace free of refused cycles.
+``make lane_sweep`` measured it over every program and threshold trace in full
+and a stress trace in which every commit trains, and ``make synth`` gave the
+cells (see the workload note, Lane size, for the table).
 
 Lane back-pressure reaches the request port only through the chain full update
 queue, then low commit ready, then a full ring. The chain ends because a full

@@ -1,0 +1,58 @@
+# LANE SIZE SWEEP
+# make lane_sweep runs every program and threshold trace in full, and the
+# training stress run, at each lane size, and prints the retire stalls. The
+# targets are reported but not enforced (+NO_TARGETS), so a run fails only on
+# a check of the testbench. This file is read before work.mk, so the trace
+# names are listed here and checked against work.mk's lists when the sweep
+# runs.
+LANE_SIZES := 1 2 3 4
+LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3 throughput
+LANE_TIMEOUT := 3600
+
+lane_test = $(if $(filter threshold_%,$(1)),threshold,$(if $(filter throughput,$(1)),throughput,program))
+
+# The stress trace has two branches in every block on a 256-block footprint,
+# so slot 0 keeps falling through while every commit trains, and its branches
+# commit 20 cycles after their block, so the ring allows two commits a cycle.
+STRESS_TRACE := build/traces/stress.trace
+STRESS_ARGS := +RESOLVE_DELAY=18
+
+$(STRESS_TRACE): dv/scripts/gen.py
+	@mkdir -p $(@D)
+	python3 dv/scripts/gen.py throughput --seed 1 --branches 40000 --two 1.0 --footprint 256 $@
+
+define lane_run
+lane$(1)_$(2)_CMD = $$(WORK_SIM) -GLANE_W=$(1) +NO_TARGETS +TEST=$(3) +TRACE=build/traces/$(4).trace $(5) \
+  +MAKE=build/test/lane$(1)_$(2).status
+lane$(1)_$(2)_TIMEOUT := $(LANE_TIMEOUT)
+build/test/lane$(1)_$(2).status: build/traces/$(4).trace
+LANE_STATUS += build/test/lane$(1)_$(2).status
+endef
+
+LANE_STATUS :=
+$(foreach w,$(LANE_SIZES),\
+  $(foreach t,$(LANE_TRACES),$(eval $(call lane_run,$(w),$(t),$(call lane_test,$(t)),$(t))))\
+  $(eval $(call lane_run,$(w),stress,throughput_train,stress,$(STRESS_ARGS))))
+
+.PHONY: lane_sweep
+lane_sweep: $(LANE_STATUS)
+	$(if $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)) throughput),\
+	  $(error lane.mk misses traces: $(filter-out $(LANE_TRACES),$(PROGRAMS) $(addprefix threshold_,$(THRESHOLD_SEEDS)) throughput)))
+	@python3 dv/scripts/sweep_table.py --sizes $(LANE_SIZES) --runs $(LANE_TRACES) stress | tee build/test/lane_sweep.txt; \
+	  exit $${PIPESTATUS[0]}
+
+# LANE CELLS
+# make lane_cells synthesizes the weight store alone at each lane size, with
+# the RAMs as macros, and prints its cells and registers.
+LANE_F := rtl/pn_wgt.f
+
+build/lane_cells/%/synth.log: FORCE
+	@mkdir -p $(@D)
+	$(SYNTH) pn_wgt $(LANE_F) syn/pn_bpu.sdc $(@D) -define PN_ASAP7 -parameter LANE_W=$* \
+	  > $@ 2>&1 || { tail -20 $@; exit 1; }
+
+.PHONY: lane_cells
+lane_cells: $(foreach w,$(LANE_SIZES),build/lane_cells/$(w)/synth.log)
+	@for w in $(LANE_SIZES); do \
+	  echo "LANE_W=$$w $$(grep -h '^cells \|^registers ' build/lane_cells/$$w/synth.log | tr '\n' ' ')"; \
+	done | tee build/lane_cells/summary.txt
