@@ -445,8 +445,9 @@ units, so the simulator checks them in every test at the delivered size.
 =======  ==============================================  =====  ==============  ========
 proof    property                                        depth  unbounded       bmc time
 =======  ==============================================  =====  ==============  ========
-trn      update queue bound, op entry order, every op    20     not run         80 s
-         taken once
+trn      update queue bound and credits, op stage order  20     open at 5 min   90 s
+         and data, every op taken once, queue level
+         equal to freeing by take effect
 sum      y, d, both candidates of both slots and the     8      proved          4 s
          state after the edge follow the recurrence
          from the base, which is the checkpoint after a
@@ -456,9 +457,11 @@ trk      the checkpoint read for a redirect winner is    16     open at 10 min  
          state, or the kept state for a squash-after of
          an entry whose flag is clear), occupancy at
          most RING, head and next tag as specified
-wgt      a tracked weight read by a block or written     6      open at 7 min   150 s
-         back equals its value with every reported op
-         applied as one saturating step
+wgt      a tracked weight read by a block or written     6      open at 7 min   330 s
+         back equals its value with every op applied
+         as one saturating step in the cycle the take
+         and arrival report names; wait bits name the
+         oldest deferred op
 rcv      the oldest mispredicting live resolution or     8      proved (2 s)    4 s
          live squash-after wins, a misprediction beats
          a squash-after of its own branch, a flush
@@ -525,9 +528,15 @@ bpu/training every op taken is an op of a pushed update      13    238 s
 bpu/weights  every weight a prediction reads, in every       13    199 s
              bank and for both slots, equals the shadow
              table, through the clear sweep
+bpu/saturate with the clear sweep cut, one tracked weight    13    66 s
+             starts from any value and every read of it
+             equals its value with each reported op applied
+             as one saturating step, so the limits are
+             reached
 ============ =============================================== ===== ========
 
-The times are wall-clock times with the three running side by side. They run
+The times are wall-clock times with the three running side by side
+(bpu/saturate is process time). They run
 with ``smtbmc`` and Bitwuzla, which was several times faster here
 than ``abc bmc3`` (13 cycles of recovery did not finish in 15 minutes with
 ``abc bmc3``). No unbounded proof of the whole block was attempted, because the
@@ -572,13 +581,13 @@ Notes on the environments:
 * In simulation the checker also requires every pushed op to take effect
   within 96 cycles without an accepted block (``a_effect_bound``), which the
   proof's bound cannot reach, so ``pn_bpu_formal`` leaves it out.
-* The whole-block proofs keep the lanes at the size the top gives them (16
-  entries), because the top has no lane parameter yet.
+* The whole-block proofs take the small lane, LANE_W = 1 (two entries).
 * Weights cannot reach -128 or +127 within 13 cycles of reset, so bpu/weights
-  checks the table, the sweep and the order of the ops, and the limits are
-  checked by wgt (a tracked weight from any value) and, at the delivered
-  size, by ``a_weight_read_0`` and ``a_weight_read_1`` in the tests
-  ``saturate`` and ``neg_min``, which push weights past both limits.
+  checks the table, the sweep and the order of the ops, and bpu/saturate cuts
+  the sweep and starts one tracked weight from any value, so its limits are
+  reached at once. At the delivered size ``a_weight_read_0`` and
+  ``a_weight_read_1`` check the limits in the tests ``saturate`` and
+  ``neg_min``, which push weights past both.
 * csr cannot preload a counter, because any write clears it. Its bounded task
   therefore starts from a free state: the unit never sees reset, so every
   register, the four counters included, holds any value at the start, and
@@ -595,18 +604,18 @@ Notes on the environments:
   block only while ready would be high, and issues a redirect only for a live
   branch whose response has gone out, so no checkpoint is read in the cycle it
   is written.
-* wgt checks one lane with LANE_ENTRIES = 2 and its four sub-banks modelled in
+* wgt checks one lane with LANE_W = 1 and its four sub-banks modelled in
   the wrapper. The row is symbolic, and the tracked weight starts from any
   value, so the saturation limits are reached at once. The clear sweep is left
   out, which starts the table from any contents. Read data of a sub-bank is
   free in every cycle that does not follow a read.
 * The wgt bound is shallow: it covers reset and five cycles of traffic. A
   depth of 7 did not finish within 7 minutes with Bitwuzla, and ``abc bmc3``
-  did not reach a depth of 6 within 10 minutes. The checker assertions
+  did not reach a depth of 6 within 10 minutes, on the former lane. The checker assertions
   ``a_weight_value_0`` and ``a_weight_value_1`` (``pn_wgt_value_chk``) compare
   every prediction read of every bank against a full table in simulation,
   which covers the longer histories.
 * rcv leaves ring head, occupancy and directions free (occupancy at most RING)
   and lets resolutions and squash-afters name tags that are not live.
-* The lane is read with Yosys' own Verilog front end, because ``read_slang``
-  reports a net with two drivers in the victim select.
+* The wgt harness reads the lane with Yosys' own Verilog front end, and the
+  whole-block harness with ``read_slang``.

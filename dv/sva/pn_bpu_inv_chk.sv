@@ -5,7 +5,8 @@ module pn_bpu_inv_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
     parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
+    parameter integer UQ_W   = 4,
+    parameter integer LANE_W = 3
 ) (
     clk,
     rst_n,
@@ -41,11 +42,13 @@ module pn_bpu_inv_chk #(
     pn_rcv_redirect,
     pn_rcv_redirect_tag,
     pn_rcv_redirect_keep,
-    pn_trn_op_row,
-    pn_trn_op_inc,
-    pn_trn_op_entry,
+    pn_trn_op_row_q,
+    pn_trn_op_inc_q,
+    pn_trn_op_entry_q,
     pn_wgt_op_take,
-    pn_wgt_op_done
+    pn_wgt_take_now,
+    pn_wgt_take_slot,
+    pn_wgt_arrive
 );
 
   // verilator lint_off UNUSEDPARAM
@@ -56,6 +59,7 @@ module pn_bpu_inv_chk #(
   // effect.
   localparam integer EFFECT_BOUND = 96;
   localparam integer QUIET_W = 8;
+  localparam integer LANE = 1 << LANE_W;
 
   input logic clk;
   input logic rst_n;
@@ -91,11 +95,13 @@ module pn_bpu_inv_chk #(
   input logic pn_rcv_redirect;
   input logic [TAG_W-1:0] pn_rcv_redirect_tag;
   input logic pn_rcv_redirect_keep;
-  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row;
-  input logic [2*BANKS-1:0] pn_trn_op_inc;
-  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry;
+  input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  input logic [2*BANKS-1:0] pn_trn_op_inc_q;
+  input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input logic [2*BANKS-1:0] pn_wgt_op_take;
-  input logic [BANKS*UQ-1:0] pn_wgt_op_done;
+  input logic [2*BANKS-1:0] pn_wgt_take_now;
+  input logic [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  input logic [BANKS*LANE-1:0] pn_wgt_arrive;
 
   localparam logic [WGT_W-1:0] WGT_MAX = {1'b0, {(WGT_W - 1) {1'b1}}};
   localparam logic [WGT_W-1:0] WGT_MIN = {1'b1, {(WGT_W - 1) {1'b0}}};
@@ -447,15 +453,42 @@ module pn_bpu_inv_chk #(
   wire [UQ_W-1:0] push_entry_1 = push_q + UQ_W'(trains[0]);
 
   // TAKE-EFFECT REPORT
+  // An op taken on a held weight takes effect at once. A deferred op joins a
+  // lane entry and takes effect in the first cycle, from its take on, in
+  // which that entry's old value arrives.
   logic [UQ-1:0] effect[BANKS];
   logic [UQ-1:0] taken_now[BANKS];
+  logic [UQ-1:0] joined[BANKS][LANE];
+  logic [UQ-1:0] deferred_q[BANKS][LANE];
 
   always_comb begin
     for (int j = 0; j < BANKS; j++) begin
-      effect[j] = pn_wgt_op_done[j*UQ+:UQ];
+      effect[j] = '0;
       taken_now[j] = '0;
+      for (int e = 0; e < LANE; e++) joined[j][e] = '0;
       for (int k = 0; k < 2; k++) begin
-        if (pn_wgt_op_take[2*j+k]) taken_now[j][pn_trn_op_entry[(2*j+k)*UQ_W+:UQ_W]] = 1'b1;
+        if (pn_wgt_op_take[2*j+k]) begin
+          automatic logic [UQ_W-1:0] q = pn_trn_op_entry_q[(2*j+k)*UQ_W+:UQ_W];
+          taken_now[j][q] = 1'b1;
+          if (pn_wgt_take_now[2*j+k]) effect[j][q] = 1'b1;
+          else joined[j][pn_wgt_take_slot[(2*j+k)*LANE_W+:LANE_W]][q] = 1'b1;
+        end
+      end
+      for (int e = 0; e < LANE; e++) begin
+        if (pn_wgt_arrive[j*LANE+e]) effect[j] = effect[j] | deferred_q[j][e] | joined[j][e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int j = 0; j < BANKS; j++) for (int e = 0; e < LANE; e++) deferred_q[j][e] <= '0;
+    end else begin
+      for (int j = 0; j < BANKS; j++) begin
+        for (int e = 0; e < LANE; e++) begin
+          if (pn_wgt_arrive[j*LANE+e]) deferred_q[j][e] <= '0;
+          else deferred_q[j][e] <= deferred_q[j][e] | joined[j][e];
+        end
       end
     end
   end
@@ -474,16 +507,16 @@ module pn_bpu_inv_chk #(
       take_mismatch[j] = 1'b0;
       effect_unexpected[j] = 1'b0;
       for (int k = 0; k < 2; k++) begin
-        automatic logic [UQ_W-1:0] q = pn_trn_op_entry[(2*j+k)*UQ_W+:UQ_W];
+        automatic logic [UQ_W-1:0] q = pn_trn_op_entry_q[(2*j+k)*UQ_W+:UQ_W];
         if (pn_wgt_op_take[2*j+k]) begin
           if (!untaken_q[q][j]) take_unexpected[j] = 1'b1;
-          if (pn_trn_op_row[(2*j+k)*LOG2N+:LOG2N] != uq_row_q[q][j] ||
-              pn_trn_op_inc[2*j+k] != uq_inc_q[q][j])
+          if (pn_trn_op_row_q[(2*j+k)*LOG2N+:LOG2N] != uq_row_q[q][j] ||
+              pn_trn_op_inc_q[2*j+k] != uq_inc_q[q][j])
             take_mismatch[j] = 1'b1;
         end
       end
-      if (pn_wgt_op_take[2*j+1] && pn_trn_op_entry[(2*j+1)*UQ_W+:UQ_W] ==
-          pn_trn_op_entry[(2*j)*UQ_W+:UQ_W])
+      if (pn_wgt_op_take[2*j+1] && pn_trn_op_entry_q[(2*j+1)*UQ_W+:UQ_W] ==
+          pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W])
         take_unexpected[j] = 1'b1;
       for (int q = 0; q < UQ; q++) begin
         if (effect[j][q] && !(pending_q[q][j] && (!untaken_q[q][j] || taken_now[j][q])))
@@ -556,6 +589,21 @@ module pn_bpu_inv_chk #(
   always_ff @(posedge clk) begin
     for (int s = 0; s < 2; s++) begin
       for (int j = 0; j < BANKS; j++) p1_expect_q[s*ROWW_W+j*WGT_W+:WGT_W] <= table_q[j][row_p0[s]];
+    end
+  end
+
+  // Packed copies of the report and the update queue for the proof wrapper
+  logic [BANKS*UQ-1:0] effect_bits;
+  logic [UQ*BANKS*LOG2N-1:0] uq_row_bits;
+  logic [UQ*BANKS-1:0] uq_inc_bits;
+
+  always_comb begin
+    for (int q = 0; q < UQ; q++) begin
+      for (int j = 0; j < BANKS; j++) begin
+        effect_bits[j*UQ+q] = effect[j][q];
+        uq_row_bits[(q*BANKS+j)*LOG2N+:LOG2N] = uq_row_q[q][j];
+        uq_inc_bits[q*BANKS+j] = uq_inc_q[q][j];
+      end
     end
   end
 
@@ -684,7 +732,8 @@ bind pn_bpu pn_bpu_inv_chk #(
     .H     (H),
     .LOG2N (LOG2N),
     .RING_W(RING_W),
-    .UQ_W  (UQ_W)
+    .UQ_W  (UQ_W),
+    .LANE_W(LANE_W)
 ) u_pn_bpu_inv_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
@@ -720,9 +769,11 @@ bind pn_bpu pn_bpu_inv_chk #(
     .pn_rcv_redirect      (pn_rcv_redirect),
     .pn_rcv_redirect_tag  (pn_rcv_redirect_tag),
     .pn_rcv_redirect_keep (pn_rcv_redirect_keep),
-    .pn_trn_op_row        (pn_trn_op_row),
-    .pn_trn_op_inc        (pn_trn_op_inc),
-    .pn_trn_op_entry      (pn_trn_op_entry),
+    .pn_trn_op_row_q      (pn_trn_op_row_q),
+    .pn_trn_op_inc_q      (pn_trn_op_inc_q),
+    .pn_trn_op_entry_q    (pn_trn_op_entry_q),
     .pn_wgt_op_take       (pn_wgt_op_take),
-    .pn_wgt_op_done       (pn_wgt_op_done)
+    .pn_wgt_take_now      (pn_wgt_take_now),
+    .pn_wgt_take_slot     (pn_wgt_take_slot),
+    .pn_wgt_arrive        (pn_wgt_arrive)
 );

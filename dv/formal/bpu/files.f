@@ -3,6 +3,7 @@ pn_ram_sp.v
 pn_ram_1r1w.v
 pn_req.v
 pn_wgt.v
+pn_wgt_lane.v
 pn_sum.v
 pn_trk.v
 pn_rcv.v

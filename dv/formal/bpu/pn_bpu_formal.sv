@@ -4,7 +4,8 @@ module pn_bpu_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,
     parameter integer RING_W = 3,
-    parameter integer UQ_W   = 2
+    parameter integer UQ_W   = 2,
+    parameter integer LANE_W = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -25,12 +26,18 @@ module pn_bpu_formal #(
     input wire pn_apb_penable,
     input wire pn_apb_pwrite,
     input wire [11:0] pn_apb_paddr,
-    input wire [31:0] pn_apb_pwdata
+    input wire [31:0] pn_apb_pwdata,
+    input wire [1:0] track_bank,
+    input wire [LOG2N-1:0] track_row
 );
 
   localparam integer TAG_W = RING_W;
   localparam integer RING = 1 << RING_W;
   localparam integer PTR_W = RING_W + 1;
+  localparam integer BANKS = H + 1;
+  localparam integer UQ = 1 << UQ_W;
+  localparam integer WGT_W = 8;
+  localparam integer ROWW_W = BANKS * WGT_W;
 
   wire pn_req_ready_p0;
   wire pn_rsp_valid_p2;
@@ -48,7 +55,8 @@ module pn_bpu_formal #(
       .H(H),
       .LOG2N(LOG2N),
       .RING_W(RING_W),
-      .UQ_W(UQ_W)
+      .UQ_W(UQ_W),
+      .LANE_W(LANE_W)
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -210,6 +218,105 @@ module pn_bpu_formal #(
   always @(*) begin
     assert (dut.u_pn_bpu_inv_chk.ok_weight_read_0);
     assert (dut.u_pn_bpu_inv_chk.ok_weight_read_1);
+  end
+`endif
+
+`ifdef CHECK_SATURATION
+  // TRACKED WEIGHT FROM ANY START
+  // The task cuts the clear sweep, so the table starts from any contents. The
+  // tracked weight is learned from a read that no op can have passed, and
+  // from then on it takes each op of the report as one saturating step.
+  reg [1:0] track_bank_q;
+  reg [LOG2N-1:0] track_row_q;
+
+  always @(posedge clk) begin
+    track_bank_q <= track_bank;
+    track_row_q  <= track_row;
+  end
+
+  // The lanes see no sweep; a cut point frees their sweep input.
+  always @(*) begin
+    assume (!dut.u_wgt.g_bank[0].u_lane.pn_wgt_sweep_q);
+    assume (!dut.u_wgt.g_bank[1].u_lane.pn_wgt_sweep_q);
+    assume (!dut.u_wgt.g_bank[2].u_lane.pn_wgt_sweep_q);
+    assume (!dut.u_wgt.g_bank[3].u_lane.pn_wgt_sweep_q);
+  end
+
+  always @(*) begin
+    assume (track_bank < BANKS);
+    if (started) assume (track_bank == track_bank_q && track_row == track_row_q);
+  end
+
+  wire [UQ_W-1:0] push = dut.u_pn_bpu_inv_chk.push_q;
+  wire [BANKS*UQ-1:0] effect = dut.u_pn_bpu_inv_chk.effect_bits;
+  wire [UQ*BANKS*LOG2N-1:0] uq_row = dut.u_pn_bpu_inv_chk.uq_row_bits;
+  wire [UQ*BANKS-1:0] uq_inc = dut.u_pn_bpu_inv_chk.uq_inc_bits;
+  wire accept = pn_req_valid_p0 && pn_req_ready_p0;
+  wire p1_valid = dut.u_pn_bpu_inv_chk.p1_valid_q;
+  wire [1:0] p1_svalid = dut.u_pn_bpu_inv_chk.p1_svalid_q;
+  wire [2*LOG2N-1:0] p1_row = dut.u_pn_bpu_inv_chk.p1_row_q;
+  wire [2*ROWW_W-1:0] weights_p1 = dut.pn_wgt_w_p1;
+
+  function automatic [WGT_W-1:0] step(input [WGT_W-1:0] value, input inc);
+    if (inc) step = (value == 8'h7f) ? value : value + 1'b1;
+    else step = (value == 8'h80) ? value : value - 1'b1;
+  endfunction
+
+  reg known_q;
+  reg [WGT_W-1:0] value_q;
+  reg touched_q;
+  reg expect_known_q;
+  reg [WGT_W-1:0] expect_q;
+  reg [WGT_W-1:0] value_next;
+  reg touched;
+  integer a;
+
+  always @(*) begin
+    value_next = value_q;
+    touched = 1'b0;
+    for (a = 0; a < UQ; a = a + 1) begin
+      if (effect[track_bank*UQ+((push+a)%UQ)] &&
+          uq_row[(((push+a)%UQ)*BANKS+track_bank)*LOG2N+:LOG2N] == track_row) begin
+        touched = 1'b1;
+        value_next = step(value_next, uq_inc[((push+a)%UQ)*BANKS+track_bank]);
+      end
+    end
+  end
+
+  wire hit_0 = p1_valid && p1_svalid[0] && p1_row[0+:LOG2N] == track_row;
+  wire hit_1 = p1_valid && p1_svalid[1] && p1_row[LOG2N+:LOG2N] == track_row;
+  wire [WGT_W-1:0] read_0 = weights_p1[track_bank*WGT_W+:WGT_W];
+  wire [WGT_W-1:0] read_1 = weights_p1[ROWW_W+track_bank*WGT_W+:WGT_W];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      known_q   <= 1'b0;
+      touched_q <= 1'b0;
+    end else begin
+      touched_q <= touched;
+      if (!known_q && !touched_q && !touched && (hit_0 || hit_1)) begin
+        known_q <= 1'b1;
+        value_q <= hit_0 ? read_0 : read_1;
+      end else value_q <= value_next;
+    end
+    expect_known_q <= rst_n && known_q && accept;
+    expect_q <= value_q;
+  end
+
+  always @(*) begin
+    if (rst_n && expect_known_q) begin
+      if (hit_0) assert (read_0 == expect_q);
+      if (hit_1) assert (read_1 == expect_q);
+    end
+  end
+
+  always @(*) begin
+    if (rst_n) begin
+      cover (known_q && touched && value_q == 8'h7f && value_next == 8'h7f);
+      cover (known_q && touched && value_q == 8'h80 && value_next == 8'h80);
+      cover (expect_known_q && (hit_0 || hit_1) && expect_q == 8'h7f);
+      cover (expect_known_q && (hit_0 || hit_1) && expect_q == 8'h80);
+    end
   end
 `endif
 

@@ -13,10 +13,8 @@ bmc: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-read_verilog -sv -I . pn_wgt_lane.v
-chparam -set H 3 -set LOG2N 3 -set RING_W 3 -set UQ_W 2 -set LANE_ENTRIES 16 pn_wgt_lane
-bmc: read_slang -I . -Wno-undefined-param-override -D CHECK_RECOVERY -f files.f --top pn_bpu_formal
-cover: read_slang -I . -Wno-undefined-param-override -f files.f --top pn_bpu_formal
+bmc: read_slang -I . -D CHECK_RECOVERY -f files.f --top pn_bpu_formal
+cover: read_slang -I . -f files.f --top pn_bpu_formal
 chformal -assert -remove a:src=*pn_bpu_inv_chk.sv*
 prep -flatten -top pn_bpu_formal
 async2sync
