@@ -1,6 +1,6 @@
 # SIMULATION
 SIM_SEED ?= 1
-SIM = poppy sim +incdir+rtl --timescale 1ns/1ps --seed $(SIM_SEED)
+SIM = poppy sim +incdir+rtl --timescale 1ns/1ps --seed $(SIM_SEED) --stop-after-errors 20
 SIM_SEED_ARG = --seed $(1)
 SIM_RANDOM = $(SIM) --two-state=random:$(SIM_SEED) --two-state-module pn_bpu
 SIM_RANDOM_OF = $(SIM) --two-state=random:$(2) --two-state-module $(1)
