@@ -202,7 +202,10 @@ Tests
 The tests are registered in ``dv/mk/tb.mk`` and run by ``make test``. The
 tests ``random_mix``, ``random_recovery``, ``ring_full_redirect``, ``uq_full``
 and ``dual_misp`` also run as ``*_small`` at H = 3, LOG2N = 3, RING_W = 3,
-UQ_W = 2, where the ring and the update queue fill easily. Each test takes
+UQ_W = 2 and LANE_W = 1, where the ring, the update queue and the lanes fill
+easily. ``random_mix_lane16`` runs ``random_mix`` with LANE_W = 4 and
+``wgt_unit_lane16`` the weight store's unit test with LANE_W = 4, so that a
+lane size other than the delivered one stays tested. Each test takes
 well under a minute. The same ``tb.f`` builds in Verilator 5 with
 ``--binary --timing --assert`` and the test is then chosen with ``+TEST=``. Each directed test also requires its cover
 points, and fails if its case was never reached.
