@@ -405,10 +405,10 @@ Results
 Results of ``make coverage``, as source lines, branch points and control-net
 toggle points hit, after the exclusions:
 
-=====================  ================  ================  ==================
+=====================  ================  ================  =====================
 unit                   lines             branches          toggles
-=====================  ================  ================  ==================
-``rtl/pn_bpu.v``       none              none              1194/1194 (100 %)
+=====================  ================  ================  =====================
+``rtl/pn_bpu.v``       none              none              1354/1354 (100 %)
 ``rtl/pn_csr.v``       15/15 (100 %)     20/20 (100 %)     180/180 (100 %)
 ``rtl/pn_ram_1r1w.v``  1/1 (100 %)       4/4 (100 %)       6/6 (100 %)
 ``rtl/pn_ram_sp.v``    1/1 (100 %)       4/4 (100 %)       38/38 (100 %)
@@ -417,20 +417,22 @@ unit                   lines             branches          toggles
 ``rtl/pn_rst_sync.v``  1/1 (100 %)       2/2 (100 %)       10/10 (100 %)
 ``rtl/pn_sum.v``       22/22 (100 %)     6/6 (100 %)       1108/1108 (100 %)
 ``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)     1390/1390 (100 %)
-``rtl/pn_trn.v``       10/10 (100 %)     30/30 (100 %)     4752/4788 (99.2 %)
-``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)       1100/1100 (100 %)
-``rtl/pn_wgt_lane.v``  177/177 (100 %)   80/80 (100 %)     1799/1986 (90.6 %)
-total                  271/271 (100 %)   212/212 (100 %)   13269/13492 (98.3 %)
-=====================  ================  ================  ==================
+``rtl/pn_trn.v``       12/12 (100 %)     42/42 (100 %)     13034/13070 (99.7 %)
+``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)       1260/1260 (100 %)
+``rtl/pn_wgt_lane.v``  183/183 (100 %)   68/68 (100 %)     2019/2028 (99.6 %)
+total                  279/279 (100 %)   212/212 (100 %)   22091/22136 (99.8 %)
+=====================  ================  ================  =====================
 
-The data rules removed 17,872 toggle points on 469 nets, and the constant bits
+The data rules removed 17,328 toggle points on 442 nets, and the constant bits
 22 points. Every testbench cover point and every cover property of the
 checkers was hit. Every test ends with the eight registers read back to back,
 and the random tests and ``apb_regs`` start transfers back to back in traffic,
-so ``c_back_to_back`` of ``pn_csr_chk`` is hit in every run. The holes left are in ``pn_trn``
-(bit 4 of ``pn_trn_pending_q`` in 15 of the 32 lanes, and bits 3 to 5 of
-``pn_trn_need_t0``) and in ``pn_wgt_lane`` (``count_q``, ``merged``,
-``new_count``, ``pending_q`` and one bit of ``upper``).
+so ``c_back_to_back`` of ``pn_csr_chk`` is hit in every run. The holes left
+are bit 4 of ``pn_trn_pending_q`` (sixteen ops pending in one lane's column)
+in some lanes of ``pn_trn``, and in ``pn_wgt_lane`` bit 4 of the deferred-op
+counts (sixteen ops on one waiting weight) and the fall of the top bit of
+``pn_wgt_upper_q``. The table comes from the ``make coverage`` run of CI's
+command on a clean clone.
 
 Formal
 ------

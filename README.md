@@ -42,9 +42,10 @@ eight-wide RV64 core. It implements the fast path-based neural predictor of
   or a non-branch redirect (squash-after), with no added bubble, and exception
   flush from the non-speculative sums R.
 - Two in-order commits a cycle. Training updates queue in a 16-entry update
-  queue that back-pressures retire and never drops an update. One training
-  lane per bank merges ops, shares prediction reads and writes back on idle
-  sub-banks.
+  queue that back-pressures retire and never drops an update. Each bank has a
+  training lane of eight weights, fed from a registered two-op stage, that
+  applies ops to held weights at once, merges ops on weights it waits for,
+  shares prediction reads and writes back on idle sub-banks.
 - APB3 registers for enable and THETA, status, and counters of predictions,
   commits, mispredictions and retire stall cycles. The C header is
   `include/pinite_bpu_regs.h`.
@@ -58,7 +59,7 @@ workloads in `doc/workloads.rst`. The review of the plan is in
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
-coverage one after another, in about 10 minutes on eight cores. It needs
+coverage one after another, in about 22 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the team's simulator and synthesis
 tool (see `tools/README.rst`), and the Debian packages
 `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run` installs.
@@ -70,9 +71,12 @@ tool (see `tools/README.rst`), and the Debian packages
 | `make elab` | whole-design check for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table run against its tests |
 | `make formal` | SymbiYosys proofs at h = 3 and n = 8 |
-| `make coverage` | line and branch coverage with Verilator |
+| `make coverage` | line, branch and control-net toggle coverage with Verilator |
 | `make targets` | every trace at full length, with the target figures |
 | `make synth` | full-size synthesis at 400 MHz against the ASAP7 slow corner |
+| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs of the H = 7 configuration (outside CI, about 20 minutes) |
+| `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
+| `make seeds` | the random tests on many seeds (outside CI) |
 
 The RV64 programs are traced with QEMU user mode (`qemu-riscv64`), because
 Spike is not served by the package registries we build from. The programs are
@@ -81,79 +85,100 @@ built with `gcc-riscv64-unknown-elf`.
 ## Measured results
 
 All figures are at the delivered size (h = 31, 1,024 rows, 64-entry ring,
-16-entry update queue). The trace figures come from the top-level testbench
-with the scoreboard checking every response exactly, on traces that make
-generates (`doc/workloads.rst`).
+16-entry update queue, eight-entry lanes) unless the row says otherwise. The
+trace figures come from the top-level testbench with the scoreboard checking
+every response exactly, on traces that make generates (`doc/workloads.rst`).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
 | Throughput | one block a cycle, no stall, 200,000 branches, 30% two-branch blocks, no redirects | 153,847 blocks in 153,847 cycles, 0 refused, with enable set (1.00 answered branches a block) and with enable clear (1.30) | `make targets` (throughput, throughput_disabled) |
-| Recovery | no added bubble on any redirect | 0 bubbles in 49,292 redirects on the five program traces (one lz redirect, with the ring full beyond the winner-age rule of the specification, is not counted), and in every top-level test | `make targets`, `make test` |
-| Retire stalls | under 1% of cycles, two commits a cycle | sort 0.000%, hash 0.000%, interp 0.000%, matrix 0.001%, lz 0.000% | `make targets` (target_*) |
+| Throughput with training | the throughput and retire-stall targets applied with every commit training, two commits a cycle, 1.3 answered branches a block | missed: first 20,000 branches, 1.19 answered a block, 2,591 refused cycles, retire stalls in 36% of cycles; full 200,000 branches, 1.00 answered a block (slot 0 turns taken), 78 refused cycles, retire stalls in 0.21% of cycles (see known issues) | `make targets` (throughput_train_cut, throughput_train) |
+| Recovery | no added bubble on any redirect | 0 bubbles in 49,176 redirects on the five program traces (the last redirect of each trace has no block left to offer), and in every top-level test | `make targets`, `make test` |
+| Retire stalls | under 1% of cycles, two commits a cycle | sort 0.000%, hash 0.000%, interp 0.000%, matrix 0.002%, lz 0.001% | `make targets` (target_*) |
 | Accuracy | at least 97% after a 10,000-branch warm-up | 98.81%, 98.92%, 98.75% on three threshold traces | `make targets` (threshold_*) |
-| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with 45 ps to spare | `make synth` |
-| Size | | 397,756 cells, 39,314 registers, 128 fakeram_512x8, 56 fakeregfile_32x46, 78,111 um2 | `make synth` |
-| Coverage | 90% of lines and branches | 100% of the line and branch points Verilator instruments | `make coverage` |
-| Mutants | 30 faults, at most two waived | 27 killed, 3 proved equivalent, 0 waived | `make mutants` |
-| Formal | the invariants at h = 3, n = 8 | recovery of SR proved unbounded on pn_sum and to depth 16 on pn_trk; weight saturation to depth 6 on one lane; update queue bound and exactly-once ops to depth 20 on pn_trn | `make formal` |
+| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with a 250 ps setup margin and 31 ps beyond it, so every path keeps at least 281 ps; worst path from `pn_res_tag` to `pn_req_ready_p0` | `make synth` |
+| Size | | 192,231 cells, 24,335 registers, 128 fakeram_512x8, 56 fakeregfile_32x46, 52,329 um2; the weight store alone 132,887 cells (about 4,150 a lane) | `make synth`, `make lane_cells` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46): 55,149 cells after synthesis, 63,506 after layout plus 48 macros, 52.6% of a 29,229 um2 core; 65,228 of 65,228 nets routed; 0 DRC violations; setup slack 156 ps (WC) and 613 ps (BC), hold slack 72 ps (WC) and 34 ps (BC) | `make pnr` |
+| Equivalence | routed netlist equal to the RTL | proved at H = 7, without the checker's control rule (see known issues) | `make pnr` |
+| Gate level | one top-level test; control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
+| Coverage | 90% of lines and branches | 100% of lines (279) and branches (212) that Verilator instruments; 99.8% of control-net toggles (22,091 of 22,136), every unit at 99.6% or more | `make coverage` |
+| Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+| Formal | the invariants at h = 3, n = 8 | on the whole block, bounded at 13 cycles from reset (a full ring with a recovery, and a full queue): SR and SG after every recovery, every op taking effect exactly once, every weight read equal to a saturating shadow table, and saturation from any weight; the recovery winner select and the register counters (with the wrap at 2^32) proved unbounded; unit proofs as in `doc/verification.rst` | `make formal` |
 
 Mispredictions per thousand branches on the program traces, beside a gshare
-model (2^14 two-bit counters, 14 bits of history), as information:
+model (2^14 two-bit counters, 14 bits of history), as information
+(`make targets`):
 
 | trace | Pinite-BPU | gshare |
 |---|---|---|
-| sort | 103.63 | 122.71 |
-| hash | 82.76 | 100.55 |
-| interp | 4.61 | 5.45 |
-| matrix | 9.53 | 39.34 |
+| sort | 103.39 | 122.71 |
+| hash | 82.59 | 100.55 |
+| interp | 4.48 | 5.45 |
+| matrix | 9.44 | 39.34 |
 | lz | 45.88 | 49.93 |
+
+`make pnr` lays out a reduced configuration with H = 7: eight banks of four
+sub-banks, so every unit and both macro types are present. Sub-bank depth,
+ring, update queue and lane are as delivered, so the P1 sum, ring restore and
+lane op paths keep their full logic depth. The full design, about 190,000
+cells, is synthesized and timed by `make synth` only.
 
 ## Known issues
 
 Each line is a gap that stands today, with its reason.
 
-- No throughput run combines training with 1.3 answered branches a block. With
-  enable set and no redirects, y = 0 predicts taken and commits train toward
-  the prediction, so slot 1 is never answered. The 1.3 load is measured with
-  enable clear, where nothing trains.
+- Training at full load stalls retire. With every commit training at two
+  commits a cycle and 1.3 answered branches a block, the first 20,000 branches
+  of the training run stall retire in 36% of the cycles and refuse 2,591
+  request cycles (`make targets`, throughput_train_cut, which fails). The
+  lanes take about one training commit a cycle at any size (the stress run of
+  `make lane_sweep`), because each training commit brings 32 ops. The lane
+  size was chosen on the program traces and the throughput target; a run of
+  the same test by hand with sixteen-entry lanes stalled 15% of its cycles.
+- Training every commit toward its own prediction turns slot 0 of the
+  two-branch blocks back to taken, so the full 200,000-branch training run
+  (throughput_train) no longer carries 1.3 answered branches a block.
 - Request ready stays high at a 45-cycle mean commit latency only when
-  two-branch blocks are spread evenly. Runs of two-branch blocks fill the ring
-  (781 refused cycles on a clustered 30% trace at a 40-cycle latency, enable
-  clear), and lz, with two branches in 84% of its blocks, sees 1,872 refused
+  two-branch blocks are spread evenly. Runs of two-branch blocks fill the ring,
+  and lz, with two branches in 84% of its blocks, sees about 2,000 refused
   cycles.
 - The program traces come from QEMU user mode, not Spike, which the package
   registries do not serve. CI runs the first 20,000 branches of each program
   trace, and `make targets` runs them in full.
-- `make pnr`, the equivalence check of the netlists and the gate-level
-  simulation from unknown state have not been run. Timing is the synthesis
-  layout estimate only, and hold is not timed.
-- The worst path, from the update queue's op columns into the lane buffers,
-  has 45 ps of margin in that estimate. It is the first path to pipeline if the
-  layout misses.
-- The lane buffer size (16 weights) was chosen on a synthetic loop-nest model.
-  Loops whose bodies touch more than 16 rows of one bank while every commit
-  trains will stall retire.
-- The training lanes are about 85% of the gates. A smaller buffer with the same
-  hit rate has not been explored.
-- The three equivalent mutants are proved with SymbiYosys at the small size
-  (h = 3, n = 8), not with eqy, which could not relate the register M16
-  changes. The proof for M25 covers the training side, and the lane's half of
-  that argument rests on reading the line.
-- The proofs on pn_trk, pn_wgt_lane and pn_trn are bounded (depths 16, 6 and
-  20), because unbounded runs did not finish in ten minutes. The lane proof
-  takes one lane with two entries and leaves out the clear sweep, the winner
-  select of pn_rcv is not proved, and exactly-once training is proved on the
-  training side only (the lanes' side is checked by bound assertions in every
-  test).
-- Coverage counts only the points Verilator instruments, which are in
-  procedural code. Continuous assignments and `pn_bpu.v` carry none.
-- The cover property of back-to-back APB transfers is never hit, and the
-  register unit's own testbench fails under Verilator through a race in its
-  counter sampling (it passes in the simulator). `slot0_taken` misses its
-  cover count under Verilator on two of four seeds.
-- The top-level testbench checks commit ready only against an empty queue,
-  compares the counters only when the block is quiet, never wraps a counter,
-  and runs one seed per test in CI.
+- Layout, equivalence and gate-level runs cover the H = 7 configuration only.
+  At full size, timing is the synthesis layout estimate, and hold is not timed.
+- The 250 ps setup margin of `make synth` is a setup uncertainty in synthesis
+  only. `make pnr` times the plain clock, and its worst WC setup slack is
+  156 ps.
+- The equivalence proof of `make pnr` runs without the checker's control rule,
+  which stops without an answer at the reset synchronizer, so glitches on
+  clocks and clears are not looked for. The sign-off report instead checks
+  that clock and clear nets hold only buffers and inverters.
+- Gate-level runs use a netlist that keeps `pn_wgt`, `pn_sum` and `pn_trn` as
+  modules so that the testbench's monitors bind. The unit checkers, which read
+  internal signals, do not run there. The full-size netlist has not run a
+  gate-level test.
+- Updates reach the lanes one cycle later than the queue push, through the op
+  stage. Commit ready rises one cycle later than a register could, and the
+  testbench requires it high only with one cycle of slack, because the
+  specification states only when it must be low.
+- STATUS.UQ_LEVEL has no timing in the specification. It was seen to count
+  entries four cycles after the last op took effect, and the testbench
+  compares it exactly only after eight quiet cycles.
+- The mutant M16 is proved equivalent with SymbiYosys at the small size
+  (h = 3, n = 8), not with eqy.
+- The whole-block proofs are bounded at 13 cycles from reset, which reaches a
+  full ring with a recovery and a full queue, not longer histories, and they
+  reset only in cycle 0 (resets in traffic are checked in simulation). The
+  proofs on pn_trk, pn_wgt_lane and pn_trn are bounded too (depths 16, 6 and
+  20), because unbounded runs did not finish within minutes. The lane proof
+  takes one lane with two entries.
+- Toggle coverage counts control nets of up to 64 bits, because Verilator
+  5.052 miscounts wider nets, and leaves out data nets by a naming rule
+  (`dv/cov/exclusions.txt`).
+- Back-to-back APB transfers are reached by every test, but the simulator
+  reports no cover properties, so `c_back_to_back` is counted under Verilator
+  (`make coverage`) and by a testbench cover point.
 - A non-branch redirect with no older live branch must use the flush, which
   costs one cycle, because squash-after needs a surviving branch.
 - The gshare comparison is not like for like, because gshare updates at once
