@@ -7,47 +7,37 @@ module pn_bpu #(
     parameter integer UQ_W   = 4,
     parameter integer LANE_W = 3
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // REQUEST
-    input  wire        pn_req_valid_p0,
-    output wire        pn_req_ready_p0,
-    input  wire [38:0] pn_req_addr_p0,
-    input  wire [ 1:0] pn_req_slot_valid_p0,
-    input  wire [ 7:0] pn_req_slot_offset_p0,
-
-    // RESPONSE
-    output wire                pn_rsp_valid_p2,
-    output wire [         1:0] pn_rsp_slot_valid_p2,
-    output wire [         1:0] pn_rsp_taken_p2,
-    output wire [        27:0] pn_rsp_y_p2,
-    output wire [2*RING_W-1:0] pn_rsp_tag_p2,
-    output wire [       H-1:0] pn_rsp_hist_p2,
-
-    // RESOLUTION AND SQUASH-AFTER
-    input wire [         1:0] pn_res_valid,
-    input wire [2*RING_W-1:0] pn_res_tag,
-    input wire [         1:0] pn_res_taken,
-    input wire                pn_sqa_valid,
-    input wire [  RING_W-1:0] pn_sqa_tag,
-
-    // COMMIT AND FLUSH
-    input  wire [         1:0] pn_cmt_valid,
-    output wire                pn_cmt_ready,
-    input  wire [2*RING_W-1:0] pn_cmt_tag,
-    input  wire [         1:0] pn_cmt_taken,
-    input  wire                pn_flush,
-
-    // APB3
-    input  wire        pn_apb_psel,
-    input  wire        pn_apb_penable,
-    input  wire        pn_apb_pwrite,
-    input  wire [11:0] pn_apb_paddr,
-    input  wire [31:0] pn_apb_pwdata,
-    output wire [31:0] pn_apb_prdata,
-    output wire        pn_apb_pready,
-    output wire        pn_apb_pslverr
+    clk,
+    rst_n,
+    pn_req_valid_p0,
+    pn_req_ready_p0,
+    pn_req_addr_p0,
+    pn_req_slot_valid_p0,
+    pn_req_slot_offset_p0,
+    pn_rsp_valid_p2,
+    pn_rsp_slot_valid_p2,
+    pn_rsp_taken_p2,
+    pn_rsp_y_p2,
+    pn_rsp_tag_p2,
+    pn_rsp_hist_p2,
+    pn_res_valid,
+    pn_res_tag,
+    pn_res_taken,
+    pn_sqa_valid,
+    pn_sqa_tag,
+    pn_cmt_valid,
+    pn_cmt_ready,
+    pn_cmt_tag,
+    pn_cmt_taken,
+    pn_flush,
+    pn_apb_psel,
+    pn_apb_penable,
+    pn_apb_pwrite,
+    pn_apb_paddr,
+    pn_apb_pwdata,
+    pn_apb_prdata,
+    pn_apb_pready,
+    pn_apb_pslverr
 );
 
   // The shared include declares sizes that only some units use.
@@ -55,18 +45,55 @@ module pn_bpu #(
   `include "pn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // RESET
-  wire rst_sync_n;
+  input wire clk;
+  input wire rst_n;
 
-  pn_rst_sync #(
-      .H     (H),
-      .LOG2N (LOG2N),
-      .RING_W(RING_W),
-      .UQ_W  (UQ_W)
-  ) u_rst_sync (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .rst_sync_n(rst_sync_n)
+  // REQUEST
+  input wire pn_req_valid_p0;
+  output wire pn_req_ready_p0;
+  input wire [ADDR_W-1:0] pn_req_addr_p0;
+  input wire [SLOTS-1:0] pn_req_slot_valid_p0;
+  input wire [SLOTS*OFS_W-1:0] pn_req_slot_offset_p0;
+
+  // RESPONSE
+  output wire pn_rsp_valid_p2;
+  output wire [SLOTS-1:0] pn_rsp_slot_valid_p2;
+  output wire [SLOTS-1:0] pn_rsp_taken_p2;
+  output wire [SLOTS*SUM_W-1:0] pn_rsp_y_p2;
+  output wire [SLOTS*TAG_W-1:0] pn_rsp_tag_p2;
+  output wire [HIST_W-1:0] pn_rsp_hist_p2;
+
+  // RESOLUTION AND SQUASH-AFTER
+  input wire [SLOTS-1:0] pn_res_valid;
+  input wire [SLOTS*TAG_W-1:0] pn_res_tag;
+  input wire [SLOTS-1:0] pn_res_taken;
+  input wire pn_sqa_valid;
+  input wire [TAG_W-1:0] pn_sqa_tag;
+
+  // COMMIT AND FLUSH
+  input wire [SLOTS-1:0] pn_cmt_valid;
+  output wire pn_cmt_ready;
+  input wire [SLOTS*TAG_W-1:0] pn_cmt_tag;
+  input wire [SLOTS-1:0] pn_cmt_taken;
+  input wire pn_flush;
+
+  // APB3
+  input wire pn_apb_psel;
+  input wire pn_apb_penable;
+  input wire pn_apb_pwrite;
+  input wire [APB_AW-1:0] pn_apb_paddr;
+  input wire [APB_DW-1:0] pn_apb_pwdata;
+  output wire [APB_DW-1:0] pn_apb_prdata;
+  output wire pn_apb_pready;
+  output wire pn_apb_pslverr;
+
+  // RESET
+  wire pn_rst_sync_n;
+
+  pn_rst_sync u_rst_sync (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .pn_rst_sync_n(pn_rst_sync_n)
   );
 
   // INTER-UNIT SIGNALS
@@ -140,7 +167,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_req (
       .clk                  (clk),
-      .rst_n                (rst_sync_n),
+      .rst_n                (pn_rst_sync_n),
       .pn_req_valid_p0      (pn_req_valid_p0),
       .pn_req_ready_p0      (pn_req_ready_p0),
       .pn_req_addr_p0       (pn_req_addr_p0),
@@ -185,7 +212,7 @@ module pn_bpu #(
       .LANE_W(LANE_W)
   ) u_wgt (
       .clk              (clk),
-      .rst_n            (rst_sync_n),
+      .rst_n            (pn_rst_sync_n),
       .pn_req_rvalid_p0 (pn_req_rvalid_p0),
       .pn_req_row_p0    (pn_req_row_p0),
       .pn_wgt_w_p1      (pn_wgt_w_p1),
@@ -209,7 +236,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_sum (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_n               (pn_rst_sync_n),
       .pn_wgt_w_p1         (pn_wgt_w_p1),
       .pn_req_valid_p1     (pn_req_valid_p1),
       .pn_req_svalid_p1    (pn_req_svalid_p1),
@@ -238,7 +265,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_trk (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_n               (pn_rst_sync_n),
       .pn_req_fire_p0      (pn_req_fire_p0),
       .pn_req_valid_p1     (pn_req_valid_p1),
       .pn_req_row_p1       (pn_req_row_p1),
@@ -274,7 +301,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_rcv (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_n               (pn_rst_sync_n),
       .pn_res_valid        (pn_res_valid),
       .pn_res_tag          (pn_res_tag),
       .pn_res_taken        (pn_res_taken),
@@ -302,7 +329,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_trn (
       .clk               (clk),
-      .rst_n             (rst_sync_n),
+      .rst_n             (pn_rst_sync_n),
       .pn_cmt_valid      (pn_cmt_valid),
       .pn_cmt_ready      (pn_cmt_ready),
       .pn_cmt_tag        (pn_cmt_tag),
@@ -339,7 +366,7 @@ module pn_bpu #(
       .UQ_W  (UQ_W)
   ) u_csr (
       .clk                 (clk),
-      .rst_n               (rst_sync_n),
+      .rst_n               (pn_rst_sync_n),
       .pn_apb_psel         (pn_apb_psel),
       .pn_apb_penable      (pn_apb_penable),
       .pn_apb_pwrite       (pn_apb_pwrite),

@@ -6,30 +6,24 @@ module pn_csr #(
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // APB3
-    input  wire        pn_apb_psel,
-    input  wire        pn_apb_penable,
-    input  wire        pn_apb_pwrite,
-    input  wire [11:0] pn_apb_paddr,
-    input  wire [31:0] pn_apb_pwdata,
-    output wire [31:0] pn_apb_prdata,
-    output wire        pn_apb_pready,
-    output wire        pn_apb_pslverr,
-
-    // CONTROLS
-    output wire        pn_csr_enable,
-    output wire [12:0] pn_csr_theta,   // THETA_W, declared below the ports
-
-    // STATUS AND EVENTS
-    input wire          pn_wgt_sweep,
-    input wire [UQ_W:0] pn_trn_uq_level,
-    input wire [   1:0] pn_rsp_slot_valid_p2,
-    input wire [   1:0] pn_trn_ev_cmt,
-    input wire [   1:0] pn_trn_ev_misp,
-    input wire          pn_trn_ev_stall
+    clk,
+    rst_n,
+    pn_apb_psel,
+    pn_apb_penable,
+    pn_apb_pwrite,
+    pn_apb_paddr,
+    pn_apb_pwdata,
+    pn_apb_prdata,
+    pn_apb_pready,
+    pn_apb_pslverr,
+    pn_csr_enable,
+    pn_csr_theta,
+    pn_wgt_sweep,
+    pn_trn_uq_level,
+    pn_rsp_slot_valid_p2,
+    pn_trn_ev_cmt,
+    pn_trn_ev_misp,
+    pn_trn_ev_stall
 );
 
   // The shared include declares sizes this unit has no use for.
@@ -37,7 +31,32 @@ module pn_csr #(
   `include "pn_params.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  localparam integer DATA_W = 32;
+  input wire clk;
+  input wire rst_n;
+
+  // APB3
+  input wire pn_apb_psel;
+  input wire pn_apb_penable;
+  input wire pn_apb_pwrite;
+  input wire [APB_AW-1:0] pn_apb_paddr;
+  input wire [APB_DW-1:0] pn_apb_pwdata;
+  output wire [APB_DW-1:0] pn_apb_prdata;
+  output wire pn_apb_pready;
+  output wire pn_apb_pslverr;
+
+  // CONTROLS
+  output wire pn_csr_enable;
+  output wire [THETA_W-1:0] pn_csr_theta;
+
+  // STATUS AND EVENTS
+  input wire pn_wgt_sweep;
+  input wire [UQ_W:0] pn_trn_uq_level;
+  input wire [SLOTS-1:0] pn_rsp_slot_valid_p2;
+  input wire [SLOTS-1:0] pn_trn_ev_cmt;
+  input wire [SLOTS-1:0] pn_trn_ev_misp;
+  input wire pn_trn_ev_stall;
+
+  localparam integer DATA_W = APB_DW;
   localparam integer CTRL_ENABLE = 0;
   localparam integer STATUS_SWEEP = 0;
   localparam integer STATUS_LEVEL = 8;

@@ -23,17 +23,19 @@ localparam integer THETA_W   = SUM_W - 1;
 localparam integer THETA_RST = (193 * H + 1400) / 100;
 
 // REQUEST FIELDS
+localparam integer SLOTS     = 2;                 // branch slots a block, commits a cycle
 localparam integer ADDR_W    = 39;
 localparam integer OFS_W     = 4;
 localparam integer BLK_LSB   = 5;                 // 32-byte fetch block
 
 // REGISTER MAP
 localparam integer APB_AW    = 12;
-localparam [11:0] REG_CTRL   = 12'h000;
-localparam [11:0] REG_THETA  = 12'h004;
-localparam [11:0] REG_STATUS = 12'h008;
-localparam [11:0] REG_CONFIG = 12'h00C;
-localparam [11:0] REG_NPRED  = 12'h010;
-localparam [11:0] REG_NCMT   = 12'h014;
-localparam [11:0] REG_NMISP  = 12'h018;
-localparam [11:0] REG_NSTALL = 12'h01C;
+localparam integer APB_DW    = 32;
+localparam [APB_AW-1:0] REG_CTRL   = 12'h000;
+localparam [APB_AW-1:0] REG_THETA  = 12'h004;
+localparam [APB_AW-1:0] REG_STATUS = 12'h008;
+localparam [APB_AW-1:0] REG_CONFIG = 12'h00C;
+localparam [APB_AW-1:0] REG_NPRED  = 12'h010;
+localparam [APB_AW-1:0] REG_NCMT   = 12'h014;
+localparam [APB_AW-1:0] REG_NMISP  = 12'h018;
+localparam [APB_AW-1:0] REG_NSTALL = 12'h01C;

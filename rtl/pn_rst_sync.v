@@ -1,20 +1,10 @@
-// Reset synchronizer: asynchronous assertion, release through two flops
+// Reset synchronizer with asynchronous assertion and two-flop release.
 
-module pn_rst_sync #(
-    parameter integer H      = 31,
-    parameter integer LOG2N  = 10,
-    parameter integer RING_W = 6,
-    parameter integer UQ_W   = 4
-) (
+module pn_rst_sync (
     input  wire clk,
     input  wire rst_n,
-    output wire rst_sync_n
+    output wire pn_rst_sync_n
 );
-
-  // The shared include declares sizes this wrapper has no use for.
-  /* verilator lint_off UNUSEDPARAM */
-  `include "pn_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
 
   reg pn_rst_meta_q;
   reg pn_rst_sync_q;
@@ -29,6 +19,6 @@ module pn_rst_sync #(
     end
   end
 
-  assign rst_sync_n = pn_rst_sync_q;
+  assign pn_rst_sync_n = pn_rst_sync_q;
 
 endmodule

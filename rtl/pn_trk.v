@@ -282,54 +282,42 @@ module pn_trk #(
       wire [INDEX_W-1:0] cmt_index = cmt_slot0 ? head_tag0[TAG_W-1:1] : head_tag1[TAG_W-1:1];
 
       pn_ram_1r1w #(
-          .H      (H),
-          .LOG2N  (LOG2N),
-          .RING_W (RING_W),
-          .UQ_W   (UQ_W),
-          .WIDTH  (CKPT_W),
-          .DEPTH_W(INDEX_W)
+          .DATA_W(CKPT_W),
+          .ADDR_W(INDEX_W)
       ) u_alt (
-          .clk    (clk),
-          .rd_en  (alt_read[bank]),
-          .rd_addr(ckpt_index),
-          .rd_data(alt_data_p1[bank*CKPT_W+:CKPT_W]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_index),
-          .wr_data(wr_alt)
+          .clk           (clk),
+          .pn_ram_rd_en  (alt_read[bank]),
+          .pn_ram_rd_addr(ckpt_index),
+          .pn_ram_rd_data(alt_data_p1[bank*CKPT_W+:CKPT_W]),
+          .pn_ram_wr_en  (wr_en),
+          .pn_ram_wr_addr(wr_index),
+          .pn_ram_wr_data(wr_alt)
       );
 
       pn_ram_1r1w #(
-          .H      (H),
-          .LOG2N  (LOG2N),
-          .RING_W (RING_W),
-          .UQ_W   (UQ_W),
-          .WIDTH  (CKPT_W),
-          .DEPTH_W(INDEX_W)
+          .DATA_W(CKPT_W),
+          .ADDR_W(INDEX_W)
       ) u_sel (
-          .clk    (clk),
-          .rd_en  (sel_read[bank]),
-          .rd_addr(ckpt_index),
-          .rd_data(sel_data_p1[bank*CKPT_W+:CKPT_W]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_index),
-          .wr_data(wr_sel)
+          .clk           (clk),
+          .pn_ram_rd_en  (sel_read[bank]),
+          .pn_ram_rd_addr(ckpt_index),
+          .pn_ram_rd_data(sel_data_p1[bank*CKPT_W+:CKPT_W]),
+          .pn_ram_wr_en  (wr_en),
+          .pn_ram_wr_addr(wr_index),
+          .pn_ram_wr_data(wr_sel)
       );
 
       pn_ram_1r1w #(
-          .H      (H),
-          .LOG2N  (LOG2N),
-          .RING_W (RING_W),
-          .UQ_W   (UQ_W),
-          .WIDTH  (PWGT_W),
-          .DEPTH_W(INDEX_W)
+          .DATA_W(PWGT_W),
+          .ADDR_W(INDEX_W)
       ) u_pwgt (
-          .clk    (clk),
-          .rd_en  (cmt_read),
-          .rd_addr(cmt_index),
-          .rd_data(pwgt_data_t1[bank*PWGT_W+:PWGT_W]),
-          .wr_en  (wr_en),
-          .wr_addr(wr_index),
-          .wr_data(wr_pwgt)
+          .clk           (clk),
+          .pn_ram_rd_en  (cmt_read),
+          .pn_ram_rd_addr(cmt_index),
+          .pn_ram_rd_data(pwgt_data_t1[bank*PWGT_W+:PWGT_W]),
+          .pn_ram_wr_en  (wr_en),
+          .pn_ram_wr_addr(wr_index),
+          .pn_ram_wr_data(wr_pwgt)
       );
     end
   endgenerate

@@ -114,17 +114,15 @@ module pn_wgt #(
 
       for (s = 0; s < SUBBANKS; s = s + 1) begin : g_sub
         pn_ram_sp #(
-            .H     (H),
-            .LOG2N (LOG2N),
-            .RING_W(RING_W),
-            .UQ_W  (UQ_W)
+            .ADDR_W(SUBROW_W),
+            .DATA_W(WGT_W)
         ) u_ram (
-            .clk  (clk),
-            .ce   (pn_wgt_ram_ce_p0[s]),
-            .we   (pn_wgt_ram_we_p0[s]),
-            .addr (pn_wgt_ram_addr_p0[s*SUBROW_W+:SUBROW_W]),
-            .wdata(pn_wgt_ram_wdata_p0[s*WGT_W+:WGT_W]),
-            .rdata(pn_wgt_ram_rdata_p1[s*WGT_W+:WGT_W])
+            .clk         (clk),
+            .pn_ram_ce   (pn_wgt_ram_ce_p0[s]),
+            .pn_ram_we   (pn_wgt_ram_we_p0[s]),
+            .pn_ram_addr (pn_wgt_ram_addr_p0[s*SUBROW_W+:SUBROW_W]),
+            .pn_ram_wdata(pn_wgt_ram_wdata_p0[s*WGT_W+:WGT_W]),
+            .pn_ram_rdata(pn_wgt_ram_rdata_p1[s*WGT_W+:WGT_W])
         );
       end
 

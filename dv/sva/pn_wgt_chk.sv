@@ -446,7 +446,7 @@ module pn_wgt_value_chk #(
 
   // EXPECTED TABLE
   // The sweep clears it; ops that take effect in one cycle apply oldest first.
-  localparam integer SLOTS = UQ + 2;
+  localparam integer APPLIES = UQ + 2;
 
   logic [WGT_W-1:0] table_q[BANKS][NROWS];
   logic [UQ_W-1:0] next_entry[BANKS];
@@ -480,10 +480,10 @@ module pn_wgt_value_chk #(
         automatic logic [UQ_W-1:0] entry1 = pn_trn_op_entry_q[(2*b+1)*UQ_W+:UQ_W];
         automatic logic [LOG2N-1:0] row0 = pn_trn_op_row_q[(2*b)*LOG2N+:LOG2N];
         automatic logic [LOG2N-1:0] row1 = pn_trn_op_row_q[(2*b+1)*LOG2N+:LOG2N];
-        automatic logic [SLOTS-1:0] apply = '0;
-        automatic logic [LOG2N-1:0] row[SLOTS];
-        automatic logic [SLOTS-1:0] inc;
-        automatic logic [WGT_W-1:0] value[SLOTS];
+        automatic logic [APPLIES-1:0] apply = '0;
+        automatic logic [LOG2N-1:0] row[APPLIES];
+        automatic logic [APPLIES-1:0] inc;
+        automatic logic [WGT_W-1:0] value[APPLIES];
 
         // ops taking effect, oldest first
         for (int d = UQ; d >= 1; d--) begin
@@ -500,7 +500,7 @@ module pn_wgt_value_chk #(
         inc[UQ+1] = pn_trn_op_inc_q[2*b+1];
 
         // each step starts from the latest value of its row
-        for (int k = 0; k < SLOTS; k++) begin
+        for (int k = 0; k < APPLIES; k++) begin
           value[k] = table_q[b][row[k]];
           for (int m = 0; m < k; m++) begin
             if (apply[m] && row[m] == row[k]) value[k] = value[m];
@@ -511,7 +511,7 @@ module pn_wgt_value_chk #(
         if (pn_wgt_sweep) begin
           for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
         end else begin
-          for (int k = 0; k < SLOTS; k++) begin
+          for (int k = 0; k < APPLIES; k++) begin
             if (apply[k]) table_q[b][row[k]] <= value[k];
           end
         end

@@ -155,15 +155,10 @@ module tb_pn_csr #(
   wire           enable;
   wire  [  12:0] theta;
 
-  pn_rst_sync #(
-      .H(H),
-      .LOG2N(LOG2N),
-      .RING_W(RING_W),
-      .UQ_W(UQ_W)
-  ) u_rst_sync (
+  pn_rst_sync u_rst_sync (
       .clk(clk),
       .rst_n(rst_in_n),
-      .rst_sync_n(rst_n)
+      .pn_rst_sync_n(rst_n)
   );
 
   pn_csr #(
