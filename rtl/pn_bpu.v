@@ -1,4 +1,4 @@
-// Pinite-BPU top: fast path-based neural direction predictor
+// Pinite-BPU top level, a path-based neural branch direction predictor.
 
 module pn_bpu #(
     parameter integer H      = 31,
@@ -40,10 +40,12 @@ module pn_bpu #(
     pn_apb_pslverr
 );
 
-  // The shared include declares sizes that only some units use.
-  /* verilator lint_off UNUSEDPARAM */
+  // verilator lint_off UNUSEDPARAM
+  // The shared include also declares sizes that only the units use.
   `include "pn_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  // verilator lint_on UNUSEDPARAM
+
+  localparam integer LANE = 1 << LANE_W;
 
   input wire clk;
   input wire rst_n;
@@ -97,36 +99,41 @@ module pn_bpu #(
   );
 
   // INTER-UNIT SIGNALS
+  // request pipeline
   wire pn_req_fire_p0;
-  wire [1:0] pn_req_rvalid_p0;
-  wire [2*LOG2N-1:0] pn_req_row_p0;
+  wire [SLOTS-1:0] pn_req_rvalid_p0;
+  wire [SLOTS*LOG2N-1:0] pn_req_row_p0;
   wire pn_req_valid_p1;
-  wire [1:0] pn_req_svalid_p1;
-  wire [2*LOG2N-1:0] pn_req_row_p1;
+  wire [SLOTS-1:0] pn_req_svalid_p1;
+  wire [SLOTS*LOG2N-1:0] pn_req_row_p1;
 
-  wire [2*ROWW_W-1:0] pn_wgt_w_p1;
+  // weight store
+  wire [SLOTS*ROWW_W-1:0] pn_wgt_w_p1;
   wire pn_wgt_sweep;
-  wire [2*BANKS-1:0] pn_wgt_op_take;
+  wire [SLOTS*BANKS-1:0] pn_wgt_op_take;
   wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
-  wire [1:0] pn_sum_live_p1;
-  wire [1:0] pn_sum_dir_p1;
-  wire [2*SUM_W-1:0] pn_sum_y_p1;
+  // partial sums
+  wire [SLOTS-1:0] pn_sum_live_p1;
+  wire [SLOTS-1:0] pn_sum_dir_p1;
+  wire [SLOTS*SUM_W-1:0] pn_sum_y_p1;
   wire [H-1:0] pn_sum_hist_p1;
-  wire [2*CKPT_W-1:0] pn_sum_alt_p1;
-  wire [2*CKPT_W-1:0] pn_sum_sel_p1;
+  wire [SLOTS*CKPT_W-1:0] pn_sum_alt_p1;
+  wire [SLOTS*CKPT_W-1:0] pn_sum_sel_p1;
 
-  wire [2*TAG_W-1:0] pn_trk_tag_p1;
+  // branch tracker
+  wire [SLOTS*TAG_W-1:0] pn_trk_tag_p1;
   wire pn_trk_room_q;
   wire [PTR_W-1:0] pn_trk_head_q;
   wire [PTR_W-1:0] pn_trk_occ_q;
   wire [RING-1:0] pn_trk_dir_q;
   wire [CKPT_W-1:0] pn_trk_ckpt_p1;
-  wire [2*LOG2N-1:0] pn_trk_cmt_row_t1;
-  wire [2*SUM_W-1:0] pn_trk_cmt_y_t1;
-  wire [1:0] pn_trk_cmt_dir_t1;
-  wire [2*PWGT_W-1:0] pn_trk_cmt_pwgt_t1;
+  wire [SLOTS*LOG2N-1:0] pn_trk_cmt_row_t1;
+  wire [SLOTS*SUM_W-1:0] pn_trk_cmt_y_t1;
+  wire [SLOTS-1:0] pn_trk_cmt_dir_t1;
+  wire [SLOTS*PWGT_W-1:0] pn_trk_cmt_pwgt_t1;
 
+  // recovery
   wire pn_rcv_redirect;
   wire [TAG_W-1:0] pn_rcv_redirect_tag;
   wire pn_rcv_redirect_keep;
@@ -136,18 +143,20 @@ module pn_bpu #(
   wire pn_rcv_restore_p1;
   wire pn_rcv_flush_load_p1;
 
-  wire [1:0] pn_trn_cmt_fire_t0;
+  // training
+  wire [SLOTS-1:0] pn_trn_cmt_fire_t0;
   wire [SR_W-1:0] pn_trn_r_next;
   wire [H-1:0] pn_trn_g_next;
-  wire [2*BANKS-1:0] pn_trn_op_valid_q;
-  wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
-  wire [2*BANKS-1:0] pn_trn_op_inc_q;
-  wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
+  wire [SLOTS*BANKS-1:0] pn_trn_op_valid_q;
+  wire [SLOTS*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  wire [SLOTS*BANKS-1:0] pn_trn_op_inc_q;
+  wire [SLOTS*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   wire [UQ_W:0] pn_trn_uq_level;
-  wire [1:0] pn_trn_ev_cmt;
-  wire [1:0] pn_trn_ev_misp;
+  wire [SLOTS-1:0] pn_trn_ev_cmt;
+  wire [SLOTS-1:0] pn_trn_ev_misp;
   wire pn_trn_ev_stall;
 
+  // registers
   wire pn_csr_enable;
   wire [THETA_W-1:0] pn_csr_theta;
 
@@ -199,9 +208,9 @@ module pn_bpu #(
   // WEIGHT STORE
   // The take and arrival report goes only to the testbench's bound monitor.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [2*BANKS-1:0] pn_wgt_take_now;
-  wire [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
-  wire [BANKS*(1<<LANE_W)-1:0] pn_wgt_arrive;
+  wire [SLOTS*BANKS-1:0] pn_wgt_take_now;
+  wire [SLOTS*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  wire [BANKS*LANE-1:0] pn_wgt_arrive;
   /* verilator lint_on UNUSEDSIGNAL */
 
   pn_wgt #(

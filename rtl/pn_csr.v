@@ -1,4 +1,4 @@
-// APB3 register slave: control, threshold, status, configuration and counters
+// APB3 register slave with the control, status and event count registers.
 
 module pn_csr #(
     parameter integer H      = 31,
@@ -26,10 +26,10 @@ module pn_csr #(
     pn_trn_ev_stall
 );
 
-  // The shared include declares sizes this unit has no use for.
-  /* verilator lint_off UNUSEDPARAM */
+  // verilator lint_off UNUSEDPARAM
+  // The shared include also sizes the other units.
   `include "pn_params.vh"
-  /* verilator lint_on UNUSEDPARAM */
+  // verilator lint_on UNUSEDPARAM
 
   input wire clk;
   input wire rst_n;
@@ -75,14 +75,14 @@ module pn_csr #(
   wire pn_csr_hit_ncmt = (pn_apb_paddr == REG_NCMT);
   wire pn_csr_hit_nmisp = (pn_apb_paddr == REG_NMISP);
   wire pn_csr_hit_nstall = (pn_apb_paddr == REG_NSTALL);
-  wire pn_csr_mapped = (pn_csr_hit_ctrl | pn_csr_hit_theta |
-                                         pn_csr_hit_status | pn_csr_hit_config |
-                                         pn_csr_hit_npred | pn_csr_hit_ncmt |
-                                         pn_csr_hit_nmisp | pn_csr_hit_nstall);
+  wire pn_csr_mapped = pn_csr_hit_ctrl | pn_csr_hit_theta | pn_csr_hit_status |
+                       pn_csr_hit_config | pn_csr_hit_npred | pn_csr_hit_ncmt |
+                       pn_csr_hit_nmisp | pn_csr_hit_nstall;
 
+  // TRANSFER
   // Ready stays low for one cycle after reset. A setup phase that fell in reset
-  // is then captured in that cycle and the transfer ends one cycle late, where
-  // it would otherwise return the reset value of the response registers.
+  // is captured in that cycle and its transfer ends one cycle late, where it
+  // would otherwise return the reset value of the response registers.
   reg pn_csr_ready_q;
   wire pn_csr_done = pn_apb_psel & pn_apb_penable & pn_csr_ready_q;
   wire pn_csr_setup = pn_apb_psel & ~pn_csr_done;
@@ -110,7 +110,8 @@ module pn_csr #(
   assign pn_csr_theta  = pn_csr_theta_q;
 
   // EVENT COUNTS
-  wire [1:0] pn_csr_npred_inc = {1'b0, pn_rsp_slot_valid_p2[0]} + {1'b0, pn_rsp_slot_valid_p2[1]};
+  wire [SLOTS-1:0] pn_csr_npred_inc =
+      {1'b0, pn_rsp_slot_valid_p2[0]} + {1'b0, pn_rsp_slot_valid_p2[1]};
 
   reg [DATA_W-1:0] pn_csr_npred_q;
   reg [DATA_W-1:0] pn_csr_ncmt_q;
@@ -152,6 +153,7 @@ module pn_csr #(
   };
 
   reg [DATA_W-1:0] pn_csr_rdata;
+
   always @(*) begin
     pn_csr_rdata = {DATA_W{1'b0}};
     case (pn_apb_paddr)
@@ -185,7 +187,6 @@ module pn_csr #(
 
   assign pn_apb_prdata  = pn_csr_prdata_q;
   assign pn_apb_pslverr = pn_csr_pslverr_q;
-
   assign pn_apb_pready  = pn_csr_ready_q;
 
 endmodule

@@ -1,4 +1,4 @@
-// Weight store: banks of single-port sub-banks with one training lane each.
+// Weight store of single-port sub-banks, with one training lane a bank.
 
 module pn_wgt #(
     parameter integer H      = 31,
@@ -35,25 +35,26 @@ module pn_wgt #(
   input wire rst_n;
 
   // PREDICTION READS
-  input wire [1:0] pn_req_rvalid_p0;
-  input wire [2*LOG2N-1:0] pn_req_row_p0;
-  output wire [2*ROWW_W-1:0] pn_wgt_w_p1;
+  input wire [SLOTS-1:0] pn_req_rvalid_p0;
+  input wire [SLOTS*LOG2N-1:0] pn_req_row_p0;
+  output wire [SLOTS*ROWW_W-1:0] pn_wgt_w_p1;
   output wire pn_wgt_sweep;
 
   // OP STAGES
-  input wire [2*BANKS-1:0] pn_trn_op_valid_q;
-  input wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
-  input wire [2*BANKS-1:0] pn_trn_op_inc_q;
-  input wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
-  output wire [2*BANKS-1:0] pn_wgt_op_take;
+  input wire [SLOTS*BANKS-1:0] pn_trn_op_valid_q;
+  input wire [SLOTS*BANKS*LOG2N-1:0] pn_trn_op_row_q;
+  input wire [SLOTS*BANKS-1:0] pn_trn_op_inc_q;
+  input wire [SLOTS*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
+  output wire [SLOTS*BANKS-1:0] pn_wgt_op_take;
   output wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
   // TAKE AND ARRIVAL REPORT
-  output wire [2*BANKS-1:0] pn_wgt_take_now;
-  output wire [2*BANKS*LANE_W-1:0] pn_wgt_take_slot;
+  output wire [SLOTS*BANKS-1:0] pn_wgt_take_now;
+  output wire [SLOTS*BANKS*LANE_W-1:0] pn_wgt_take_slot;
   output wire [BANKS*LANE-1:0] pn_wgt_arrive;
 
   // CLEAR SWEEP
+  // The sweep starts at reset and clears one row of every sub-bank a cycle.
   reg pn_wgt_sweep_q;
   reg [SUBROW_W-1:0] pn_wgt_sweep_row_q;
 
@@ -80,7 +81,7 @@ module pn_wgt #(
       wire [SUBBANKS*SUBROW_W-1:0] pn_wgt_ram_addr_p0;
       wire [SUBBANKS*WGT_W-1:0] pn_wgt_ram_wdata_p0;
       wire [SUBBANKS*WGT_W-1:0] pn_wgt_ram_rdata_p1;
-      wire [2*WGT_W-1:0] pn_wgt_weight_p1;
+      wire [SLOTS*WGT_W-1:0] pn_wgt_weight_p1;
 
       pn_wgt_lane #(
           .H     (H),
@@ -96,14 +97,14 @@ module pn_wgt #(
           .pn_req_rvalid_p0   (pn_req_rvalid_p0),
           .pn_req_row_p0      (pn_req_row_p0),
           .pn_wgt_weight_p1   (pn_wgt_weight_p1),
-          .pn_trn_op_valid_q  (pn_trn_op_valid_q[2*j+:2]),
-          .pn_trn_op_row_q    (pn_trn_op_row_q[2*j*LOG2N+:2*LOG2N]),
-          .pn_trn_op_inc_q    (pn_trn_op_inc_q[2*j+:2]),
-          .pn_trn_op_entry_q  (pn_trn_op_entry_q[2*j*UQ_W+:2*UQ_W]),
-          .pn_wgt_op_take     (pn_wgt_op_take[2*j+:2]),
+          .pn_trn_op_valid_q  (pn_trn_op_valid_q[SLOTS*j+:SLOTS]),
+          .pn_trn_op_row_q    (pn_trn_op_row_q[SLOTS*j*LOG2N+:SLOTS*LOG2N]),
+          .pn_trn_op_inc_q    (pn_trn_op_inc_q[SLOTS*j+:SLOTS]),
+          .pn_trn_op_entry_q  (pn_trn_op_entry_q[SLOTS*j*UQ_W+:SLOTS*UQ_W]),
+          .pn_wgt_op_take     (pn_wgt_op_take[SLOTS*j+:SLOTS]),
           .pn_wgt_wait_q      (pn_wgt_wait_q[j*UQ+:UQ]),
-          .pn_wgt_take_now    (pn_wgt_take_now[2*j+:2]),
-          .pn_wgt_take_slot   (pn_wgt_take_slot[2*j*LANE_W+:2*LANE_W]),
+          .pn_wgt_take_now    (pn_wgt_take_now[SLOTS*j+:SLOTS]),
+          .pn_wgt_take_slot   (pn_wgt_take_slot[SLOTS*j*LANE_W+:SLOTS*LANE_W]),
           .pn_wgt_arrive      (pn_wgt_arrive[j*LANE+:LANE]),
           .pn_wgt_ram_ce_p0   (pn_wgt_ram_ce_p0),
           .pn_wgt_ram_we_p0   (pn_wgt_ram_we_p0),
@@ -112,6 +113,7 @@ module pn_wgt #(
           .pn_wgt_ram_rdata_p1(pn_wgt_ram_rdata_p1)
       );
 
+      // sub-banks
       for (s = 0; s < SUBBANKS; s = s + 1) begin : g_sub
         pn_ram_sp #(
             .ADDR_W(SUBROW_W),
@@ -126,6 +128,7 @@ module pn_wgt #(
         );
       end
 
+      // weights of both reads
       assign pn_wgt_w_p1[j*WGT_W+:WGT_W]        = pn_wgt_weight_p1[0+:WGT_W];
       assign pn_wgt_w_p1[ROWW_W+j*WGT_W+:WGT_W] = pn_wgt_weight_p1[WGT_W+:WGT_W];
     end

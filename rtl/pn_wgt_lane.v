@@ -1,4 +1,4 @@
-// Training lane of one weight bank: write-back buffer, shared step and settle units, forwarding.
+// Training lane of one weight bank, with its write-back buffer and forwarding.
 
 module pn_wgt_lane #(
     parameter integer H      = 31,
@@ -50,21 +50,21 @@ module pn_wgt_lane #(
   input wire [SUBROW_W-1:0] pn_wgt_sweep_row_q;
 
   // PREDICTION READS
-  input wire [1:0] pn_req_rvalid_p0;
-  input wire [2*LOG2N-1:0] pn_req_row_p0;
-  output wire [2*WGT_W-1:0] pn_wgt_weight_p1;
+  input wire [SLOTS-1:0] pn_req_rvalid_p0;
+  input wire [SLOTS*LOG2N-1:0] pn_req_row_p0;
+  output wire [SLOTS*WGT_W-1:0] pn_wgt_weight_p1;
 
   // OP STAGE
-  input wire [1:0] pn_trn_op_valid_q;
-  input wire [2*LOG2N-1:0] pn_trn_op_row_q;
-  input wire [1:0] pn_trn_op_inc_q;
-  input wire [2*UQ_W-1:0] pn_trn_op_entry_q;
-  output wire [1:0] pn_wgt_op_take;
+  input wire [SLOTS-1:0] pn_trn_op_valid_q;
+  input wire [SLOTS*LOG2N-1:0] pn_trn_op_row_q;
+  input wire [SLOTS-1:0] pn_trn_op_inc_q;
+  input wire [SLOTS*UQ_W-1:0] pn_trn_op_entry_q;
+  output wire [SLOTS-1:0] pn_wgt_op_take;
   output wire [UQ-1:0] pn_wgt_wait_q;
 
   // TAKE AND ARRIVAL REPORT
-  output wire [1:0] pn_wgt_take_now;
-  output wire [2*LANE_W-1:0] pn_wgt_take_slot;
+  output wire [SLOTS-1:0] pn_wgt_take_now;
+  output wire [SLOTS*LANE_W-1:0] pn_wgt_take_slot;
   output wire [LANE-1:0] pn_wgt_arrive;
 
   // SUB-BANKS
@@ -74,6 +74,8 @@ module pn_wgt_lane #(
   output reg [SUBBANKS*WGT_W-1:0] pn_wgt_ram_wdata_p0;
   input wire [SUBBANKS*WGT_W-1:0] pn_wgt_ram_rdata_p1;
 
+  // FUNCTIONS
+  // one saturating step
   function [WGT_W-1:0] step;
     input [WGT_W-1:0] value;
     input inc;
@@ -83,7 +85,7 @@ module pn_wgt_lane #(
     end
   endfunction
 
-  // old +/- count, clamped to the weight range
+  // saturating add of a count
   function [WGT_W-1:0] settle;
     input [WGT_W-1:0] value;
     input inc;
@@ -101,7 +103,8 @@ module pn_wgt_lane #(
     end
   endfunction
 
-  // Each bit tests the bits below it with its own OR, so the search is a tree, not a ripple.
+  // Each bit tests the bits below it with its own OR, which keeps the search a
+  // tree rather than a ripple.
   function [LANE-1:0] lowest;
     input [LANE-1:0] bits;
     integer k;
@@ -122,7 +125,7 @@ module pn_wgt_lane #(
     end
   endfunction
 
-  // first set bit from the pointer up, wrapping round
+  // first from the pointer, wrapping
   function [LANE-1:0] first_from;
     input [LANE-1:0] bits;
     input [LANE-1:0] upper;
@@ -131,7 +134,7 @@ module pn_wgt_lane #(
     end
   endfunction
 
-  // last set bit below the pointer, wrapping round
+  // last below the pointer, wrapping
   function [LANE-1:0] last_before;
     input [LANE-1:0] bits;
     input [LANE-1:0] upper;
@@ -140,7 +143,7 @@ module pn_wgt_lane #(
     end
   endfunction
 
-  // at least two bits set, as a tree
+  // two bits set, as a tree
   function two_or_more;
     input [LANE-1:0] bits;
     reg [LANE-1:0] any;
@@ -199,8 +202,8 @@ module pn_wgt_lane #(
   reg [SUBBANKS*SUBROW_W-1:0] pn_wgt_cover_row_q;
 
   // FORWARDING
-  reg [2*WGT_W-1:0] pn_wgt_forward_q;
-  reg [2*SELECT_W-1:0] pn_wgt_read_select_q;
+  reg [SLOTS*WGT_W-1:0] pn_wgt_forward_q;
+  reg [SLOTS*SELECT_W-1:0] pn_wgt_read_select_q;
 
   integer e;
   integer b;
@@ -241,12 +244,12 @@ module pn_wgt_lane #(
 
   reg [LANE-1:0] pn_wgt_match0_p0;
   reg [LANE-1:0] pn_wgt_match1_p0;
-  reg [1:0] pn_wgt_forward_hit_p0;
-  reg [2*WGT_W-1:0] pn_wgt_forward_p0;
+  reg [SLOTS-1:0] pn_wgt_forward_hit_p0;
+  reg [SLOTS*WGT_W-1:0] pn_wgt_forward_p0;
   reg [LANE-1:0] pn_wgt_ride_p0;
 
   always @* begin
-    pn_wgt_forward_p0 = {(2 * WGT_W) {1'b0}};
+    pn_wgt_forward_p0 = {(SLOTS * WGT_W) {1'b0}};
     for (e = 0; e < LANE; e = e + 1) begin
       pn_wgt_match0_p0[e] = pn_req_rvalid_p0[0] & pn_wgt_valid_q[e] &
           (pn_wgt_row_q[e*LOG2N+:LOG2N] == pn_wgt_row0_p0);
@@ -270,7 +273,8 @@ module pn_wgt_lane #(
   wire pn_wgt_inc0_q = pn_trn_op_inc_q[0];
   wire pn_wgt_inc1_q = pn_trn_op_inc_q[1];
 
-  // Matches are qualified by op valid, so an empty op stage cannot spread unknowns.
+  // Op valid qualifies the matches to keep an empty op stage from spreading
+  // unknowns.
   reg [LANE-1:0] pn_wgt_op_match0_q;
   reg [LANE-1:0] pn_wgt_op_match1_q;
 
@@ -283,10 +287,11 @@ module pn_wgt_lane #(
     end
   end
 
-  // entries at or above the replacement pointer
+  // entries from the pointer up
   wire [LANE-1:0] pn_wgt_upper_q = {LANE{1'b1}} << pn_wgt_victim_ptr_q;
 
-  // a waiting entry takes an op of its own sign, or any op while it holds none
+  // A waiting entry accepts an op of its own sign, or any op while it holds
+  // none.
   wire [LANE-1:0] pn_wgt_accept0_q = pn_wgt_waiting_q &
       (pn_wgt_empty_q | (pn_wgt_inc0_q ? pn_wgt_sign_q : ~pn_wgt_sign_q));
   wire [LANE-1:0] pn_wgt_accept1_q = pn_wgt_waiting_q &
@@ -301,45 +306,45 @@ module pn_wgt_lane #(
   wire pn_wgt_same_row_q = (pn_wgt_op_row1_q == pn_wgt_op_row0_q);
 
   // VICTIM CANDIDATES
-  // Two free entries are chosen from registers alone: the first from the
-  // pointer up, preferring entries not recently used, and the second the last
-  // free entry before the pointer, or the first from the pointer up when that
-  // is the first candidate. The three searches run side by side. A free entry
-  // may hold an op's row (a clean weight), and the ops then pass that
-  // candidate over. The entry of op 1's row is replaced only when no other
-  // entry is free, and op 1 then waits.
+  // Both candidates come from registers alone, and the three searches run side
+  // by side. Candidate 0 is the first free entry from the pointer up, taken
+  // from the entries not recently used where there are any. Candidate 1 is the
+  // last free entry before the pointer, or the first from the pointer up when
+  // that is candidate 0. A free entry may still hold an op's row as a clean
+  // weight, and the ops then pass it over. The entry of op 1's row is replaced
+  // only when no other entry is free, and op 1 then waits.
   wire [LANE-1:0] pn_wgt_stale_q = pn_wgt_free_q & ~pn_wgt_recent_q;
   wire [LANE-1:0] pn_wgt_pool0_q = (|pn_wgt_stale_q) ? pn_wgt_stale_q : pn_wgt_free_q;
-  wire [LANE-1:0] pn_wgt_cand0_q = first_from(pn_wgt_pool0_q, pn_wgt_upper_q);
+  wire [LANE-1:0] pn_wgt_candidate0_q = first_from(pn_wgt_pool0_q, pn_wgt_upper_q);
   wire [LANE-1:0] pn_wgt_first_free_q = first_from(pn_wgt_free_q, pn_wgt_upper_q);
   wire [LANE-1:0] pn_wgt_last_free_q = last_before(pn_wgt_free_q, pn_wgt_upper_q);
-  wire [LANE-1:0] pn_wgt_cand1_q = (|(pn_wgt_last_free_q & pn_wgt_cand0_q)) ?
+  wire [LANE-1:0] pn_wgt_candidate1_q = (|(pn_wgt_last_free_q & pn_wgt_candidate0_q)) ?
       pn_wgt_first_free_q : pn_wgt_last_free_q;
-  wire pn_wgt_has0_q = |pn_wgt_free_q;
-  wire pn_wgt_has1_q = two_or_more(pn_wgt_free_q);
-  wire pn_wgt_cand0_op0_q = |(pn_wgt_cand0_q & pn_wgt_op_match0_q);
-  wire pn_wgt_cand0_op1_q = |(pn_wgt_cand0_q & pn_wgt_op_match1_q);
+  wire pn_wgt_any_free_q = |pn_wgt_free_q;
+  wire pn_wgt_two_free_q = two_or_more(pn_wgt_free_q);
+  wire pn_wgt_candidate0_op0_q = |(pn_wgt_candidate0_q & pn_wgt_op_match0_q);
+  wire pn_wgt_candidate0_op1_q = |(pn_wgt_candidate0_q & pn_wgt_op_match1_q);
 
   // OP TAKE
   wire pn_wgt_take0_q = pn_trn_op_valid_q[0] & ~pn_wgt_sweep_q &
-      (pn_wgt_held0_q | pn_wgt_joinable0_q | (~pn_wgt_hit0_q & pn_wgt_has0_q));
+      (pn_wgt_held0_q | pn_wgt_joinable0_q | (~pn_wgt_hit0_q & pn_wgt_any_free_q));
   wire pn_wgt_alloc0_q = pn_wgt_take0_q & ~pn_wgt_hit0_q;
-  wire pn_wgt_room1_q = pn_wgt_alloc0_q ? pn_wgt_has1_q :
-      pn_wgt_has0_q & (~pn_wgt_cand0_op0_q | pn_wgt_has1_q);
+  wire pn_wgt_room1_q = pn_wgt_alloc0_q ? pn_wgt_two_free_q :
+      pn_wgt_any_free_q & (~pn_wgt_candidate0_op0_q | pn_wgt_two_free_q);
   wire pn_wgt_take1_q = pn_trn_op_valid_q[1] & pn_wgt_take0_q &
-      ~(pn_wgt_alloc0_q & pn_wgt_cand0_op1_q & ~pn_wgt_has1_q) &
+      ~(pn_wgt_alloc0_q & pn_wgt_candidate0_op1_q & ~pn_wgt_two_free_q) &
       (pn_wgt_same_row_q ? (pn_wgt_held0_q | (pn_wgt_inc1_q == pn_wgt_inc0_q)) :
       (pn_wgt_held1_q | pn_wgt_joinable1_q | (~pn_wgt_hit1_q & pn_wgt_room1_q)));
   wire pn_wgt_alloc1_q = pn_wgt_take1_q & ~pn_wgt_same_row_q & ~pn_wgt_hit1_q;
 
-  wire [LANE-1:0] pn_wgt_victim0_q = (pn_wgt_cand0_op1_q & pn_wgt_has1_q) ? pn_wgt_cand1_q :
-      pn_wgt_cand0_q;
-  wire [LANE-1:0] pn_wgt_victim1_q = (pn_wgt_alloc0_q | pn_wgt_cand0_op0_q) ? pn_wgt_cand1_q :
-      pn_wgt_cand0_q;
+  wire [LANE-1:0] pn_wgt_victim0_q =
+      (pn_wgt_candidate0_op1_q & pn_wgt_two_free_q) ? pn_wgt_candidate1_q : pn_wgt_candidate0_q;
+  wire [LANE-1:0] pn_wgt_victim1_q =
+      (pn_wgt_alloc0_q | pn_wgt_candidate0_op0_q) ? pn_wgt_candidate1_q : pn_wgt_candidate0_q;
   wire [LANE-1:0] pn_wgt_alloc0_sel_q = {LANE{pn_wgt_alloc0_q}} & pn_wgt_victim0_q;
   wire [LANE-1:0] pn_wgt_alloc1_sel_q = {LANE{pn_wgt_alloc1_q}} & pn_wgt_victim1_q;
 
-  // held weights step at once, waiting ones count the op
+  // held weights step, waiting ones count
   wire [LANE-1:0] pn_wgt_apply0_q = {LANE{pn_wgt_take0_q}} & pn_wgt_op_match0_q & pn_wgt_known_q;
   wire [LANE-1:0] pn_wgt_apply1_q = {LANE{pn_wgt_take1_q}} & pn_wgt_op_match1_q & pn_wgt_known_q;
   wire [LANE-1:0] pn_wgt_join0_q = {LANE{pn_wgt_take0_q}} & pn_wgt_op_match0_q & pn_wgt_waiting_q;
@@ -356,7 +361,7 @@ module pn_wgt_lane #(
   assign pn_wgt_take_slot = {encode(pn_wgt_target1_q), encode(pn_wgt_target0_q)};
 
   // COUNT UNITS
-  // The counts of the entries the two ops join, with those ops added.
+  // joined counts plus the ops
   reg [COUNT_W-1:0] pn_wgt_count_in0_q;
   reg [COUNT_W-1:0] pn_wgt_count_in1_q;
 
@@ -392,7 +397,7 @@ module pn_wgt_lane #(
   end
 
   wire [WGT_W-1:0] pn_wgt_step0_q = step(pn_wgt_step_in0_q, pn_wgt_inc0_q);
-  // step unit 1 continues from step unit 0 when both ops hit one weight
+  // unit 1 continues from unit 0 on one weight
   wire [WGT_W-1:0] pn_wgt_step_base1_q = pn_wgt_same_row_q ? pn_wgt_step0_q : pn_wgt_step_in1_q;
   wire [WGT_W-1:0] pn_wgt_step1_q = step(pn_wgt_step_base1_q, pn_wgt_inc1_q);
 
@@ -409,7 +414,7 @@ module pn_wgt_lane #(
   reg [COUNT_W-1:0] pn_wgt_settle_base_p1;
   reg [COUNT_W-1:0] pn_wgt_settle_count_p1;
   reg pn_wgt_settle_sign_p1;
-  reg [1:0] pn_wgt_settle_join_p1;
+  reg [SLOTS-1:0] pn_wgt_settle_join_p1;
   reg [WGT_W-1:0] pn_wgt_old_p1;
 
   always @* begin
@@ -428,7 +433,7 @@ module pn_wgt_lane #(
           {{(COUNT_W - 1) {1'b0}}, pn_wgt_settle_join_p1[0]} +
           {{(COUNT_W - 1) {1'b0}}, pn_wgt_settle_join_p1[1]};
 
-      // an entry that held no op takes the sign of the first op joining it
+      // sign of the first joining op
       if (pn_wgt_settle_base_p1 == {COUNT_W{1'b0}})
         pn_wgt_settle_sign_p1 = pn_wgt_settle_join_p1[0] ? pn_wgt_inc0_q : pn_wgt_inc1_q;
       else pn_wgt_settle_sign_p1 = |(pn_wgt_arrive_sub_q[b*LANE+:LANE] & pn_wgt_sign_q);
@@ -448,7 +453,7 @@ module pn_wgt_lane #(
   reg [SUBBANKS-1:0] pn_wgt_covered_p0;
   reg [SUBBANKS-1:0] pn_wgt_want_live_p0;
   reg [SUBBANKS-1:0] pn_wgt_lane_go_p0;
-  reg [SUBBANKS-1:0] pn_wgt_same_p0;
+  reg [SUBBANKS-1:0] pn_wgt_merged_p0;
   reg [SUBBANKS-1:0] pn_wgt_in_place_p0;
   reg [SUBBANKS-1:0] pn_wgt_served_p0;
   reg [LANE-1:0] pn_wgt_written_p0;
@@ -484,10 +489,10 @@ module pn_wgt_lane #(
           (~pn_wgt_busy_p0[b] | pn_wgt_covered_p0[b]);
       // A write-back replaces a prediction read of its own row, and a read
       // rides one.
-      pn_wgt_same_p0[b] = pn_wgt_want_live_p0[b] & ~pn_wgt_sweep_q & pn_wgt_busy_p0[b] &
+      pn_wgt_merged_p0[b] = pn_wgt_want_live_p0[b] & ~pn_wgt_sweep_q & pn_wgt_busy_p0[b] &
           (pn_wgt_predict_p0 == pn_wgt_want_row_sel_q);
-      pn_wgt_in_place_p0[b] = pn_wgt_same_p0[b] & pn_wgt_want_write_q[b];
-      pn_wgt_served_p0[b] = pn_wgt_lane_go_p0[b] | pn_wgt_same_p0[b];
+      pn_wgt_in_place_p0[b] = pn_wgt_merged_p0[b] & pn_wgt_want_write_q[b];
+      pn_wgt_served_p0[b] = pn_wgt_lane_go_p0[b] | pn_wgt_merged_p0[b];
 
       pn_wgt_ram_ce_p0[b] = pn_wgt_sweep_q | pn_wgt_busy_p0[b] | pn_wgt_lane_go_p0[b];
       pn_wgt_ram_we_p0[b] = pn_wgt_sweep_q | (pn_wgt_lane_go_p0[b] & pn_wgt_want_write_q[b]) |
@@ -515,10 +520,10 @@ module pn_wgt_lane #(
   wire pn_wgt_fill0_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use0_p0) & ~|pn_wgt_match0_p0;
   wire pn_wgt_fill1_p0 = |(pn_wgt_blocked_p0 & pn_wgt_use1_p0) & ~|pn_wgt_match1_p0;
   wire pn_wgt_fill_p0 = (pn_wgt_fill0_p0 | pn_wgt_fill1_p0) & ~pn_wgt_alloc0_q &
-      ~pn_wgt_alloc1_q & pn_wgt_has0_q & ~pn_wgt_cand0_op0_q & ~pn_wgt_cand0_op1_q &
+      ~pn_wgt_alloc1_q & pn_wgt_any_free_q & ~pn_wgt_candidate0_op0_q & ~pn_wgt_candidate0_op1_q &
       ~pn_wgt_sweep_q;
   wire [LOG2N-1:0] pn_wgt_fill_row_p0 = pn_wgt_fill0_p0 ? pn_wgt_row0_p0 : pn_wgt_row1_p0;
-  wire [LANE-1:0] pn_wgt_fill_sel_p0 = {LANE{pn_wgt_fill_p0}} & pn_wgt_cand0_q;
+  wire [LANE-1:0] pn_wgt_fill_sel_p0 = {LANE{pn_wgt_fill_p0}} & pn_wgt_candidate0_q;
   wire [LANE-1:0] pn_wgt_claim_p0 = pn_wgt_alloc0_sel_q | pn_wgt_alloc1_sel_q | pn_wgt_fill_sel_p0;
 
   // NEXT WANTS
@@ -551,11 +556,12 @@ module pn_wgt_lane #(
       (pn_req_rvalid_p0[0] & (pn_wgt_op_row1_q == pn_wgt_row0_p0)) |
       (pn_req_rvalid_p0[1] & (pn_wgt_op_row1_q == pn_wgt_row1_p0));
 
-  // Op 0 allocates or a fill loads, never both, so one row source serves them.
+  // One row source serves op 0 allocation and a fill, which never fall in the
+  // same cycle.
   wire [LOG2N-1:0] pn_wgt_claim_row_p0 = pn_wgt_alloc0_q ? pn_wgt_op_row0_q : pn_wgt_fill_row_p0;
   wire [LANE-1:0] pn_wgt_row_sel0_p0 = pn_wgt_alloc0_sel_q | pn_wgt_fill_sel_p0;
 
-  // count, sign and first follow the op that claims or joins an entry first
+  // fields from the first claiming or joining op
   wire [LANE-1:0] pn_wgt_by_op0_q = pn_wgt_alloc0_sel_q | pn_wgt_join0_q;
   wire [LANE-1:0] pn_wgt_by_op1_q = (pn_wgt_alloc1_sel_q | pn_wgt_join1_q) & ~pn_wgt_join0_q;
   wire [LANE-1:0] pn_wgt_new_first0_q = pn_wgt_alloc0_sel_q | (pn_wgt_join0_q & pn_wgt_empty_q);
@@ -607,7 +613,8 @@ module pn_wgt_lane #(
         end
       end
 
-      // Fields below are written at allocation before any use.
+      // These fields have no reset, because allocation writes them before any
+      // use.
       always @(posedge clk) begin
         pn_wgt_row_q[g*LOG2N+:LOG2N] <=
             (pn_wgt_claim_row_p0 & {LOG2N{pn_wgt_row_sel0_p0[g]}}) |
@@ -648,7 +655,7 @@ module pn_wgt_lane #(
       pn_wgt_recent_q <= pn_wgt_recent_next;
       if (pn_wgt_alloc1_q) pn_wgt_victim_ptr_q <= encode(pn_wgt_victim1_q) + 1'b1;
       else if (pn_wgt_alloc0_q) pn_wgt_victim_ptr_q <= encode(pn_wgt_victim0_q) + 1'b1;
-      else if (pn_wgt_fill_p0) pn_wgt_victim_ptr_q <= encode(pn_wgt_cand0_q) + 1'b1;
+      else if (pn_wgt_fill_p0) pn_wgt_victim_ptr_q <= encode(pn_wgt_candidate0_q) + 1'b1;
     end
   end
 
@@ -690,8 +697,9 @@ module pn_wgt_lane #(
     end
   end
 
-  // Entry and row load on every forward hit of the sub-bank; only the valid
-  // bit waits for the claim check, which keeps the claim off their enables.
+  // Entry and row load on every forward hit of the sub-bank, and only the
+  // valid bit waits for the claim check. This keeps the claim off their
+  // enables.
   always @(posedge clk) begin
     for (b = 0; b < SUBBANKS; b = b + 1) begin
       if (pn_wgt_cover_hit_p0[b]) begin
@@ -707,13 +715,14 @@ module pn_wgt_lane #(
   end
 
   // FORWARDING REGISTERS
-  // The weight select is kept one-hot, so P1 is a single AND-OR level after the macros.
+  // The weight select is kept one-hot, which leaves a single AND-OR level
+  // after the macros in P1.
   wire [SUBBANKS-1:0] pn_wgt_sub0_p0 = {{(SUBBANKS - 1) {1'b0}}, 1'b1} << pn_wgt_row0_p0[SUB_W-1:0];
   wire [SUBBANKS-1:0] pn_wgt_sub1_p0 = {{(SUBBANKS - 1) {1'b0}}, 1'b1} << pn_wgt_row1_p0[SUB_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pn_wgt_read_select_q <= {(2 * SELECT_W) {1'b0}};
+      pn_wgt_read_select_q <= {(SLOTS * SELECT_W) {1'b0}};
     end else begin
       pn_wgt_read_select_q <= {
         pn_wgt_forward_hit_p0[1],
@@ -729,10 +738,10 @@ module pn_wgt_lane #(
   end
 
   // PREDICTION WEIGHTS
-  reg [2*WGT_W-1:0] pn_wgt_weight_sel_p1;
+  reg [SLOTS*WGT_W-1:0] pn_wgt_weight_sel_p1;
 
   always @* begin
-    for (s = 0; s < 2; s = s + 1) begin
+    for (s = 0; s < SLOTS; s = s + 1) begin
       pn_wgt_weight_sel_p1[s*WGT_W+:WGT_W] = pn_wgt_forward_q[s*WGT_W+:WGT_W] &
           {WGT_W{pn_wgt_read_select_q[s*SELECT_W+SUBBANKS]}};
       for (b = 0; b < SUBBANKS; b = b + 1) begin

@@ -14,8 +14,8 @@ module pn_trn_chk #(
     pn_wgt_sweep,
     pn_trn_cmt_fire_t0,
     pn_trn_valid_t1,
-    pn_trn_push_a_t1,
-    pn_trn_push_b_t1,
+    pn_trn_push_first_t1,
+    pn_trn_push_second_t1,
     pn_trn_wr_q,
     pn_trn_free_q,
     pn_trn_free_next,
@@ -37,8 +37,8 @@ module pn_trn_chk #(
   input logic pn_wgt_sweep;
   input logic [1:0] pn_trn_cmt_fire_t0;
   input logic [1:0] pn_trn_valid_t1;
-  input logic pn_trn_push_a_t1;
-  input logic pn_trn_push_b_t1;
+  input logic pn_trn_push_first_t1;
+  input logic pn_trn_push_second_t1;
   input logic [UQ_W:0] pn_trn_wr_q;
   input logic [UQ_W:0] pn_trn_free_q;
   input logic [UQ_W:0] pn_trn_free_next;
@@ -82,7 +82,7 @@ module pn_trn_chk #(
   wire [UQ_W+2:0] level = {2'b00, pn_trn_uq_level};
   wire [UQ_W+2:0] in_flight = (UQ_W + 3)'(pn_trn_valid_t1[0]) + (UQ_W + 3)'(pn_trn_valid_t1[1]) +
       (UQ_W + 3)'(pn_trn_cmt_fire_t0[0]) + (UQ_W + 3)'(pn_trn_cmt_fire_t0[1]);
-  wire [UQ_W+2:0] pushes = (UQ_W + 3)'(pn_trn_push_a_t1) + (UQ_W + 3)'(pn_trn_push_b_t1);
+  wire [UQ_W+2:0] pushes = (UQ_W + 3)'(pn_trn_push_first_t1) + (UQ_W + 3)'(pn_trn_push_second_t1);
 
   a_level_range :
   assert property (@(posedge clk) disable iff (!rst_n) level <= (UQ_W + 3)'(UQ));
@@ -94,7 +94,7 @@ module pn_trn_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) level + pushes <= (UQ_W + 3)'(UQ));
 
   a_push_order :
-  assert property (@(posedge clk) disable iff (!rst_n) pn_trn_push_b_t1 |-> pn_trn_push_a_t1);
+  assert property (@(posedge clk) disable iff (!rst_n) pn_trn_push_second_t1 |-> pn_trn_push_first_t1);
 
   a_push_committed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -176,23 +176,23 @@ bind pn_trn pn_trn_chk #(
     .RING_W(RING_W),
     .UQ_W  (UQ_W)
 ) u_pn_trn_chk (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .pn_cmt_valid      (pn_cmt_valid),
-    .pn_cmt_ready      (pn_cmt_ready),
-    .pn_cmt_tag        (pn_cmt_tag),
-    .pn_wgt_sweep      (pn_wgt_sweep),
-    .pn_trn_cmt_fire_t0(pn_trn_cmt_fire_t0),
-    .pn_trn_valid_t1   (pn_trn_valid_t1),
-    .pn_trn_push_a_t1  (pn_trn_push_a_t1),
-    .pn_trn_push_b_t1  (pn_trn_push_b_t1),
-    .pn_trn_wr_q       (pn_trn_wr_q),
-    .pn_trn_free_q     (pn_trn_free_q),
-    .pn_trn_free_next  (pn_trn_free_next),
-    .pn_trn_take_q     (pn_trn_take_q),
-    .pn_trn_op_valid_q (pn_trn_op_valid_q),
-    .pn_trn_op_entry_q (pn_trn_op_entry_q),
-    .pn_wgt_op_take    (pn_wgt_op_take),
-    .pn_wgt_wait_q     (pn_wgt_wait_q),
-    .pn_trn_uq_level   (pn_trn_uq_level)
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .pn_cmt_valid         (pn_cmt_valid),
+    .pn_cmt_ready         (pn_cmt_ready),
+    .pn_cmt_tag           (pn_cmt_tag),
+    .pn_wgt_sweep         (pn_wgt_sweep),
+    .pn_trn_cmt_fire_t0   (pn_trn_cmt_fire_t0),
+    .pn_trn_valid_t1      (pn_trn_valid_t1),
+    .pn_trn_push_first_t1 (pn_trn_push_first_t1),
+    .pn_trn_push_second_t1(pn_trn_push_second_t1),
+    .pn_trn_wr_q          (pn_trn_wr_q),
+    .pn_trn_free_q        (pn_trn_free_q),
+    .pn_trn_free_next     (pn_trn_free_next),
+    .pn_trn_take_q        (pn_trn_take_q),
+    .pn_trn_op_valid_q    (pn_trn_op_valid_q),
+    .pn_trn_op_entry_q    (pn_trn_op_entry_q),
+    .pn_wgt_op_take       (pn_wgt_op_take),
+    .pn_wgt_wait_q        (pn_wgt_wait_q),
+    .pn_trn_uq_level      (pn_trn_uq_level)
 );
