@@ -1,5 +1,3 @@
-// Gate-level check that the control outputs are known once reset ends.
-
 module pn_bpu_known_chk (
     input logic       clk,
     input logic       rst_n,
@@ -23,13 +21,12 @@ module pn_bpu_known_chk (
   };
 
   // COUNTS
-  // Data outputs that come from registers without reset show that the run
-  // started from unknown values, not from drawn ones.
+  // Unknown data outputs show that the run started from unknown values.
   bit          reset_seen;
   int unsigned checked;
   int unsigned unknown_data;
 
-  // Sampled mid-cycle, away from the edge at which the outputs change.
+  // Sampled mid-cycle
   always @(negedge clk) begin
     if (rst_n !== 1'b1) begin
       reset_seen <= 1'b1;

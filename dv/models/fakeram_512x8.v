@@ -1,5 +1,3 @@
-// Simulation model of the 512x8 single-port SRAM macro for gate-level runs.
-
 module fakeram_512x8 (
     input  wire       clk,
     input  wire       ce_in,

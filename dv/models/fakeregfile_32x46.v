@@ -1,5 +1,3 @@
-// Simulation model of the 32x46 register-file macro for gate-level runs.
-
 module fakeregfile_32x46 (
     input  wire        rclk,
     input  wire        wclk,

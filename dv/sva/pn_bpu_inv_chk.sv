@@ -1,6 +1,3 @@
-// Invariants of the whole block against a shadow of the interface
-// specification, bound into every pn_bpu.
-
 module pn_bpu_inv_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
@@ -55,8 +52,8 @@ module pn_bpu_inv_chk #(
   `include "pn_params.vh"
   // verilator lint_on UNUSEDPARAM
 
-  // Cycles without an accepted block within which every taken op must take
-  // effect.
+  // Every taken op must take effect within this many cycles without an
+  // accepted block.
   localparam integer EFFECT_BOUND = 96;
   localparam integer QUIET_W = 8;
   localparam integer LANE = 1 << LANE_W;
@@ -111,8 +108,7 @@ module pn_bpu_inv_chk #(
     return {{(SUM_W - WGT_W) {weight[WGT_W-1]}}, weight};
   endfunction
 
-  // One prediction step of the recurrence: SR'[k] = SR[k-1] + W[H+1-k], with
-  // SR[0] zero and the weight complemented for a not-taken direction.
+  // Prediction step of the recurrence
   function automatic logic [CKPT_W-1:0] advance(input logic [CKPT_W-1:0] state,
                                                 input logic [ROWW_W-1:0] row, input logic dir);
     logic [SR_W-1:0] sr;
@@ -140,7 +136,7 @@ module pn_bpu_inv_chk #(
     return (value == WGT_MIN) ? value : value - 1'b1;
   endfunction
 
-  // Row hash: LOG2N-bit fields of PC[38:1] from bit 1 upwards, XORed.
+  // Row hash of PC fields
   function automatic logic [LOG2N-1:0] row_hash(input logic [ADDR_W-1:0] addr,
                                                 input logic [OFS_W-1:0] offset);
     logic [ADDR_W-1:0] pc;
@@ -167,8 +163,7 @@ module pn_bpu_inv_chk #(
   end
 
   // LIVE BRANCHES
-  // Entries are indexed by tag and hold what the branch read at prediction,
-  // its direction and the direction its surviving path carries.
+  // Entries by tag
   logic [TAG_W-1:0] head_q;
   logic [PTR_W-1:0] occ_q;
   logic [RING-1:0] fresh_q;  // allocated at the last edge, response this cycle
@@ -180,7 +175,7 @@ module pn_bpu_inv_chk #(
   logic [SUM_W-1:0] y_q[RING];
   logic [LOG2N-1:0] row_q[RING];
 
-  // Non-speculative R, G and path along the commits
+  // Retired R, G and path
   logic [SR_W-1:0] r_q;
   logic [H-1:0] g_q;
   logic [LOG2N-1:0] cpath_q[H];
@@ -191,7 +186,7 @@ module pn_bpu_inv_chk #(
     return {1'b0, age} < occ;
   endfunction
 
-  // SPECULATIVE STATE ALONG THE SURVIVING PATH
+  // SURVIVING PATH STATE
   // R and G carried through the live branches with the weights each read and
   // the direction its path keeps. Unrolled, SR[k] after m branches is
   // R[k-m] (zero for k <= m) plus the weight of bank H+1-k+t read by the
@@ -273,7 +268,7 @@ module pn_bpu_inv_chk #(
   logic redirect_q;
   logic flush_q;
 
-  // P1: the block is predicted from the state along the surviving path
+  // Prediction in P1
   wire p1_killed = p1_flushed_q || redirect || pn_flush;
   wire [ROWW_W-1:0] p1_w_0 = pn_wgt_w_p1[0+:ROWW_W];
   wire [ROWW_W-1:0] p1_w_1 = pn_wgt_w_p1[ROWW_W+:ROWW_W];
@@ -288,7 +283,7 @@ module pn_bpu_inv_chk #(
   wire [TAG_W-1:0] p1_tag_1 = p1_tag_0 + 1'b1;
   wire [PTR_W-1:0] allocs = PTR_W'(p1_live_0) + PTR_W'(p1_live_1);
 
-  // P2: the response expected
+  // Expected response in P2
   logic p2_valid_q;
   logic [1:0] p2_live_q;
   logic [1:0] p2_dir_q;
@@ -369,11 +364,10 @@ module pn_bpu_inv_chk #(
   end
 
   // COMMITS
-  // R, G and path advance with the outcome and the weights the branch read.
   wire [CKPT_W-1:0] r_after_0 = advance({g_q, r_q}, weights_q[commit_tag_0], pn_cmt_taken[0]);
   wire [CKPT_W-1:0] r_after_1 = advance(r_after_0, weights_q[commit_tag_1], pn_cmt_taken[1]);
 
-  // Ops of each commit, from path and G before it
+  // Training ops of each commit
   logic [LOG2N-1:0] op_row_t0[2][BANKS];
   logic [BANKS-1:0] op_inc_t0[2];
 
@@ -430,7 +424,7 @@ module pn_bpu_inv_chk #(
     end
   end
 
-  // T1: the training decision and the push
+  // Training decision in T1
   logic [1:0] trains;
 
   always_comb begin
@@ -441,8 +435,7 @@ module pn_bpu_inv_chk #(
   end
 
   // UPDATE QUEUE
-  // Entry n mod UQ holds the n-th update; per lane an op is pushed, taken,
-  // and then takes effect.
+  // Entry n mod UQ holds the n-th update.
   logic [UQ_W-1:0] push_q;
   logic [BANKS-1:0] untaken_q[UQ];
   logic [BANKS-1:0] pending_q[UQ];
@@ -493,9 +486,7 @@ module pn_bpu_inv_chk #(
     end
   end
 
-  // Per lane: ops taken of updates not pushed or already taken, ops taken
-  // with another row or sign than their update's, ops taking effect that were
-  // not taken or took effect before, and pushes onto ops still pending.
+  // Lane errors
   logic [BANKS-1:0] take_unexpected;
   logic [BANKS-1:0] take_mismatch;
   logic [BANKS-1:0] effect_unexpected;
@@ -559,7 +550,7 @@ module pn_bpu_inv_chk #(
   end
 
   // WEIGHT TABLE
-  // Every op takes effect as one saturating step, oldest update first; a
+  // Every op takes effect as one saturating step, oldest update first. A
   // block reads the table as it stood at the start of its acceptance cycle.
   logic [WGT_W-1:0] table_q[BANKS][NROWS];
 
@@ -592,7 +583,7 @@ module pn_bpu_inv_chk #(
     end
   end
 
-  // Packed copies of the report and the update queue for the proof wrapper
+  // Packed copies for the proofs
   logic [BANKS*UQ-1:0] effect_bits;
   logic [UQ*BANKS*LOG2N-1:0] uq_row_bits;
   logic [UQ*BANKS-1:0] uq_inc_bits;
@@ -607,7 +598,7 @@ module pn_bpu_inv_chk #(
     end
   end
 
-  // Quiet cycles since a block was last accepted, per pending op
+  // Quiet cycles per pending op
   logic [QUIET_W-1:0] quiet_q[UQ][BANKS];
   logic effect_late;
 
@@ -632,13 +623,12 @@ module pn_bpu_inv_chk #(
   end
 
   // CONDITIONS
-  // Each holds in every cycle; the assertions below check them at the
+  // Each condition holds in every cycle, and its assertion checks it at the
   // following edge.
   wire settled = !redirect_q && !flush_q;
 
-  // SR and SG along the surviving path, in every cycle that does not follow
-  // a redirect or a flush, so two cycles after each as the specification
-  // allows
+  // SR and SG are checked only in cycles that do not follow a redirect or a
+  // flush, because they settle two cycles after each.
   wire ok_sr_path = !rst_n || !settled || pn_sum_sr_q == walk[SR_W-1:0];
   wire ok_sg_path = !rst_n || !settled || pn_sum_hist_q == walk[CKPT_W-1:SR_W];
   wire ok_ring_bound = !rst_n || occ_q <= PTR_W'(RING);
@@ -659,14 +649,14 @@ module pn_bpu_inv_chk #(
   wire ok_winner_tag = !rst_n || !redirect ||
       {pn_rcv_redirect_tag, pn_rcv_redirect_keep} == {winner_tag, winner_keep};
 
-  // Every committed branch trains exactly once
+  // Each commit trains once
   wire ok_take_expected = !rst_n || take_unexpected == '0;
   wire ok_take_op = !rst_n || take_mismatch == '0;
   wire ok_effect_expected = !rst_n || effect_unexpected == '0;
   wire ok_push_free = !rst_n || push_lost == 2'b00;
   wire ok_effect_bound = !rst_n || !effect_late;
 
-  // Every weight read equals the saturating table
+  // Weight reads match the table
   wire ok_weight_read_0 = !rst_n || !p1_valid_q || !p1_svalid_q[0] ||
       p1_w_0 == p1_expect_q[0+:ROWW_W];
   wire ok_weight_read_1 = !rst_n || !p1_valid_q || !p1_svalid_q[1] ||

@@ -39,7 +39,7 @@ module pn_bpu_proto_chk #(
 
   always @(posedge clk) after_first_edge <= 1'b1;
 
-  // LIVE TAGS AS THE PORTS SHOW THEM
+  // LIVE TAGS AT THE PORTS
   int unsigned head;
   int unsigned occ;
   bit          resolved [RING];
@@ -69,7 +69,7 @@ module pn_bpu_proto_chk #(
       winner = RING;
       pn_obs_pkg::proto_checks++;
 
-      // Resolutions and squash-after
+      // Resolutions and squash-afters
       if (&pn_res_valid && pn_res_tag[0+:RING_W] == pn_res_tag[RING_W+:RING_W])
         violation("two resolutions of one tag in one cycle");
       for (int p = 0; p < 2; p++) begin
@@ -93,7 +93,7 @@ module pn_bpu_proto_chk #(
         else if (age < winner) winner = age;
       end
 
-      // Commits
+      // Commit slots
       ncmt = 0;
       if (pn_cmt_valid[1] && !pn_cmt_valid[0]) violation("commit on slot 1 without slot 0");
       for (int k = 0; k < 2; k++) begin
@@ -107,7 +107,7 @@ module pn_bpu_proto_chk #(
         if (pn_cmt_ready && pn_cmt_valid[0]) ncmt = k + 1;
       end
 
-      // Responses join, then squash, then retire
+      // Join, squash, then retire
       new_occ = occ;
       for (int k = 0; k < 2; k++) begin
         if (pn_rsp_valid_p2 && pn_rsp_slot_valid_p2[k]) begin

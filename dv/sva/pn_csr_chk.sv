@@ -37,15 +37,15 @@ module pn_csr_chk #(
   a_ready_outside_reset :
   assert property (@(posedge clk) rst_n === 1'b1 ##1 rst_n === 1'b1 |-> pn_apb_pready);
 
-  // From a random start the reset can be low before time zero, so the flops
-  // take it only at the first edge, which is left out.
+  // The first edge is left out, because from a random start the flops take
+  // a reset that was low before time zero only at that edge.
   bit after_first_edge;
   always @(posedge clk) after_first_edge <= 1'b1;
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) after_first_edge && !rst_n |-> !pn_apb_pready);
 
-  // The flops take their reset at the first edge when reset is low from the start.
+  // Outputs in reset
   a_zero_in_reset :
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> !pn_apb_pslverr && pn_apb_prdata == '0);
 

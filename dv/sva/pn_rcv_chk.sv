@@ -1,5 +1,3 @@
-// Assertions on the recovery unit, bound into every pn_rcv.
-
 module pn_rcv_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
@@ -50,7 +48,7 @@ module pn_rcv_chk #(
   input logic pn_rcv_flush_load_p1;
 
   // REFERENCE WINNER
-  // Walks the live entries from the head and stops at the first event.
+  // First event from the head
   logic expect_found;
   logic [TAG_W-1:0] expect_tag;
   logic expect_keep;

@@ -1,5 +1,3 @@
-// Assertions on the request port and the response, bound into every pn_req.
-
 module pn_req_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
@@ -69,7 +67,7 @@ module pn_req_chk #(
 
   localparam integer PC_W = ADDR_W - 1;
 
-  // Row of a PC by the hash rule, written bit by bit over the fields
+  // Row hash, bit by bit
   function automatic logic [LOG2N-1:0] hash(input logic [PC_W:1] pc);
     logic [LOG2N-1:0] row = '0;
     for (int b = 1; b <= PC_W; b++) row[(b-1)%LOG2N] ^= pc[b];
@@ -119,7 +117,7 @@ module pn_req_chk #(
   a_row_0 :
   assert property (@(posedge clk) disable iff (!rst_n) pn_req_rvalid_p0[0] |-> row_0 == hash_0);
 
-  // Delivered size, field by field
+  // Row hash, delivered size
   if (LOG2N == 10) begin : g_row_fields
     wire [9:0] fields_0 = pc_0[10:1] ^ pc_0[20:11] ^ pc_0[30:21] ^ {2'b00, pc_0[38:31]};
 
@@ -135,7 +133,7 @@ module pn_req_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pn_req_rvalid_p0 == 2'b11 |-> row_1[SUB_W-1:0] != row_0[SUB_W-1:0]);
 
-  // P1
+  // P1 STAGE
   a_p1_follows_fire :
   assert property (@(posedge clk) disable iff (!rst_n) pn_req_valid_p1 == $past(pn_req_fire_p0));
 

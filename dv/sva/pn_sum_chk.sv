@@ -1,5 +1,3 @@
-// Assertions on the partial-sum engine, bound into every pn_sum.
-
 module pn_sum_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
@@ -51,7 +49,7 @@ module pn_sum_chk #(
   input logic [SR_W-1:0] pn_sum_sr_q;
   input logic [H-1:0] pn_sum_hist_q;
 
-  // Bit 0 of every SR element
+  // Low bit of each element
   function automatic logic [SR_W-1:0] element_lsbs();
     logic [SR_W-1:0] mask = '0;
     for (int k = 0; k < H; k++) mask[k*SUM_W] = 1'b1;
@@ -85,7 +83,8 @@ module pn_sum_chk #(
       pn_req_valid_p1 && pn_req_svalid_p1[1] |-> pn_req_svalid_p1[0]);
 
   // SLOT RESULTS
-  // Weights are read only for valid slots, so each datapath check waits for its slot.
+  // Weights are read only for valid slots, so each datapath check waits for
+  // its slot.
   a_live_needs_block :
   assert property (@(posedge clk) disable iff (!rst_n) !pn_req_valid_p1 |-> pn_sum_live_p1 == 2'b00);
 
@@ -116,7 +115,8 @@ module pn_sum_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) pn_sum_hist_p1 == base[CKPT_W-1:SR_W]);
 
   // CHECKPOINTS
-  // Taken and not-taken sums differ by 2w + 1, so every element differs in bit 0.
+  // Taken and not-taken sums differ by 2w + 1, which is odd, so every element
+  // differs in bit 0.
   a_alt_sel_0 :
   assert property (@(posedge clk) disable iff (!rst_n) slot_0 |->
       ((alt_0[SR_W-1:0] ^ sel_0[SR_W-1:0]) & LSBS) == LSBS &&
@@ -172,8 +172,7 @@ module pn_sum_chk #(
   ));
 
   // RECURRENCE
-  // Candidates and the state after the edge, recomputed from the base the
-  // block sees (the checkpoint after a redirect).
+  // Recomputed from the block's base
   function automatic logic [CKPT_W-1:0] advance(input logic [CKPT_W-1:0] state,
                                                 input logic [ROWW_W-1:0] row, input logic dir);
     logic [SR_W-1:0] sr;

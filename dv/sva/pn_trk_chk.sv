@@ -1,5 +1,3 @@
-// Assertions on the branch ring, bound into every pn_trk.
-
 module pn_trk_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,

@@ -1,5 +1,3 @@
-// Assertions on the training unit, bound into every pn_trn.
-
 module pn_trn_chk #(
     parameter integer H      = 31,
     parameter integer LOG2N  = 10,
@@ -101,8 +99,8 @@ module pn_trn_chk #(
       pushes <= (UQ_W + 3)'(pn_trn_valid_t1[0]) + (UQ_W + 3)'(pn_trn_valid_t1[1]));
 
   // OP STAGES
-  // Pointers run from the oldest entry in use: a lane's take pointer lies
-  // between the free and write pointers, and its stage holds pushed ops only.
+  // A lane's take pointer lies between the free and write pointers, and its
+  // stage holds pushed ops only.
   wire [UQ_W:0] freed = pn_trn_free_next - pn_trn_free_q;
 
   genvar j;
@@ -146,11 +144,11 @@ module pn_trn_chk #(
       assert property (@(posedge clk) disable iff (!rst_n) held <= pending);
 
       // FREEING
-      // Never past an op that a lane has not taken.
+      // Only taken ops freed
       a_free_taken :
       assert property (@(posedge clk) disable iff (!rst_n) freed <= past);
 
-      // A lane entry waits only with an op it took from an entry in use.
+      // Waits on entries in use
       for (q = 0; q < UQ; q++) begin : g_wait
         wire [UQ_W-1:0] offset = UQ_W'(q) - pn_trn_free_q[UQ_W-1:0];
 

@@ -1,7 +1,4 @@
-// Assertions on the weight store, bound into every pn_wgt and every pn_wgt_lane.
-
-// Rebuilds, per lane, the queue entries whose ops take effect this cycle from
-// the take and arrival report, and the oldest deferred op of every lane entry.
+// TAKE EFFECT PER LANE
 module pn_wgt_effect #(
     parameter integer BANKS  = 32,
     parameter integer UQ_W   = 4,
@@ -76,7 +73,7 @@ module pn_wgt_chk #(
 
   localparam integer LANE = 1 << LANE_W;
 
-  // Quiet cycles within which a taken op must take effect.
+  // Every taken op must take effect within this many quiet cycles.
   localparam integer REPORT_BOUND = 96;
   localparam integer AGE_W = 8;
 
@@ -183,8 +180,7 @@ module pn_wgt_chk #(
         end
       end
 
-      // An op that takes effect while an older op on its weight has not
-      // breaks the commit order of that weight.
+      // Commit order per weight
       always_comb begin
         order_broken = 1'b0;
         too_old = 1'b0;
@@ -204,8 +200,8 @@ module pn_wgt_chk #(
         end
       end
 
-      // The wait bits name the oldest deferred op of every lane entry. Every
-      // deferred op is older than the lane's next op, entry takes mod UQ.
+      // The wait bits name the oldest deferred op of every lane entry. Ages
+      // count back from the lane's next op, modulo UQ entries.
       always_comb begin
         wait_expect = '0;
         for (int e = 0; e < LANE; e++) begin
@@ -267,7 +263,7 @@ bind pn_wgt pn_wgt_chk #(
     .pn_wgt_arrive    (pn_wgt_arrive)
 );
 
-// Lane invariants, bound into every pn_wgt_lane.
+// LANE INVARIANTS
 
 module pn_wgt_lane_chk #(
     parameter integer H      = 31,
@@ -370,8 +366,7 @@ bind pn_wgt_lane pn_wgt_lane_chk #(
     .pn_wgt_sweep_q  (pn_wgt_sweep_q)
 );
 
-// Weight values against a table that applies every op as one saturating step
-// in the cycle it takes effect, bound into every pn_wgt.
+// WEIGHT VALUES
 
 module pn_wgt_value_chk #(
     parameter integer H      = 31,
@@ -445,7 +440,7 @@ module pn_wgt_value_chk #(
   );
 
   // EXPECTED TABLE
-  // The sweep clears it; ops that take effect in one cycle apply oldest first.
+  // Oldest ops applied first
   localparam integer APPLIES = UQ + 2;
 
   logic [WGT_W-1:0] table_q[BANKS][NROWS];
@@ -465,7 +460,7 @@ module pn_wgt_value_chk #(
         for (int r = 0; r < NROWS; r++) table_q[b][r] <= '0;
       end
     end else begin
-      // a block sees every op that took effect before its acceptance cycle
+      // Reads before this cycle's ops
       read_q <= pn_req_rvalid_p0;
       for (int s = 0; s < 2; s++) begin
         for (int b = 0; b < BANKS; b++) begin
@@ -485,7 +480,7 @@ module pn_wgt_value_chk #(
         automatic logic [APPLIES-1:0] inc;
         automatic logic [WGT_W-1:0] value[APPLIES];
 
-        // ops taking effect, oldest first
+        // Ops taking effect, oldest first
         for (int d = UQ; d >= 1; d--) begin
           automatic logic [UQ_W-1:0] older = next_entry[b] - UQ_W'(d);
           apply[UQ-d] = outstanding[b][older] && done[older];
@@ -499,7 +494,7 @@ module pn_wgt_value_chk #(
         row[UQ+1] = row1;
         inc[UQ+1] = pn_trn_op_inc_q[2*b+1];
 
-        // each step starts from the latest value of its row
+        // Latest value of each row
         for (int k = 0; k < APPLIES; k++) begin
           value[k] = table_q[b][row[k]];
           for (int m = 0; m < k; m++) begin

@@ -4,7 +4,6 @@ class pn_apb_op;
   bit [31:0] data;
   bit        done;
   bit [31:0] rdata;
-  bit        slverr;
   longint    access_cycle;
 
   static function pn_apb_op make(bit write, bit [11:0] addr, bit [31:0] data = 0);
@@ -16,8 +15,8 @@ class pn_apb_op;
   endfunction
 endclass
 
-// Queued transfers start in the cycle after the previous access phase unless
-// a gap is drawn (p_gap), so a queue of several gives back-to-back transfers
+// A queued transfer starts right after the previous access phase unless a gap
+// is drawn, which gives back-to-back transfers.
 class pn_apb_driver;
   pn_apb_op q[$];
   pn_apb_op cur;
@@ -40,13 +39,7 @@ class pn_apb_driver;
     return phase == 0 && q.size() == 0;
   endfunction
 
-  function void reset();
-    phase = 0;
-    cur = null;
-    q.delete();
-  endfunction
-
-  // Mostly counter and STATUS reads, some counter clears and a few bad addresses
+  // Random register traffic
   function void background_burst();
     int n = $urandom_range(1, 4);
     repeat (n) begin
@@ -79,7 +72,6 @@ class pn_apb_driver;
     if (phase == 2 && s.pready) begin
       cur.done = 1;
       cur.rdata = s.prdata;
-      cur.slverr = s.pslverr;
       cur.access_cycle = s.cycle;
       phase = 0;
     end

@@ -2,12 +2,10 @@ class pn_branch;
   int      tag;
   bit      d;
   int      y;
-  int      slot;
   longint  resp_cycle;
   longint  due;
   bit      outcome;
   bit      resolved;
-  bit      misp_resolved;
   pn_block blk;
 endclass
 
@@ -16,14 +14,11 @@ typedef struct {
   bit taken;
 } pn_forced_res_t;
 
-// Outcomes come from the block (a trace) when its outcome_set is set, else a
-// branch mispredicts with probability p_misp. The back end keeps its own list
-// of live branches from the responses and the events it sees on the ports.
 class pn_backend;
   pn_cfg          cfg;
   pn_fetch        fetch;
 
-  // KNOBS (percent unless named per mille)
+  // KNOBS (PERCENT OR PER MILLE)
   int             p_misp = 12;
   int             p_taken = -1;         // outcomes independent of d when set
   int             delay_min = 1;
@@ -39,7 +34,7 @@ class pn_backend;
   bit             sqa_on = 1;
   bit             flush_on = 1;
 
-  // DIRECTED ACTIONS FOR THE NEXT CYCLE
+  // NEXT-CYCLE DIRECTED ACTIONS
   pn_forced_res_t force_res[$];
   bit             force_sqa_valid;
   int             force_sqa_tag;
@@ -79,7 +74,7 @@ class pn_backend;
     return -1;
   endfunction
 
-  // An unresolved live branch at age lo..hi that may be resolved next cycle
+  // Random unresolved branch by age
   function int pick_unresolved(longint c, int lo, int hi);
     int cand[$];
     for (int i = lo; i <= hi && i < live_q.size(); i++)
@@ -96,7 +91,6 @@ class pn_backend;
       b.tag = int'(s.rsp_tag[k]);
       b.d = s.rsp_taken[k];
       b.y = sext14(s.rsp_y[k*14+:14]);
-      b.slot = k;
       b.resp_cycle = s.cycle;
       b.blk = blk;
       b.due = s.cycle + $urandom_range(delay_min, delay_max);
@@ -107,8 +101,8 @@ class pn_backend;
     end
   endfunction
 
-  // Responses of the cycle join first, then the winner squashes the younger
-  // branches (a flush squashes all), then the accepted commits retire
+  // Responses join first, then the winner squashes younger branches, then
+  // commits retire.
   function void observe(pn_sample_t s);
     int w = -1;
     int ncmt = 0;
@@ -126,7 +120,6 @@ class pn_backend;
       n_res++;
       if (s.res_taken[p] != live_q[i].d) begin
         n_misp++;
-        live_q[i].misp_resolved = 1;
         if (w < 0 || i < w) w = i;
       end
     end
@@ -165,7 +158,7 @@ class pn_backend;
     force_flush = 0;
 
     // Resolutions
-    // A directed action whose branch was squashed or resolved meanwhile is dropped
+    // A directed action is dropped if its branch was squashed or resolved meanwhile.
     foreach (force_res[k]) begin
       int i = index_of(force_res[k].tag);
       if (i < 0 || live_q[i].resolved || live_q[i].resp_cycle >= c) begin
@@ -192,7 +185,7 @@ class pn_backend;
       if (b.outcome != b.d && (w < 0 || res_i[k] < w)) w = res_i[k];
     end
 
-    // Squash-after
+    // Squash-after event
     d.sqa_valid = 0;
     if (force_sqa_valid) begin
       sqa_i = index_of(force_sqa_tag);
@@ -226,7 +219,7 @@ class pn_backend;
     end
     redirect_planned = w >= 0 && !d.flush;
 
-    // Commits: resolved by this cycle and not squashed by its redirect
+    // Commits that survive this cycle
     ncmt = 0;
     for (int i = 0; i < 2 && i < live_q.size(); i++) begin
       bit resolved_now = live_q[i].resolved;

@@ -35,6 +35,7 @@ class pn_env;
     drv = '{default: 0};
   endfunction
 
+  // SAMPLE AND DRIVE
   function pn_sample_t sample();
     pn_sample_t s;
     s.cycle = cycle;
@@ -108,6 +109,7 @@ class pn_env;
     vif.cb.pwdata <= drv.pwdata;
   endfunction
 
+  // STATISTICS
   function void count(pn_sample_t s);
     if (s.in_reset || s.cycle < model.ready_from) return;
     n_cycles++;
@@ -118,7 +120,7 @@ class pn_env;
     n_misp_commits += model.misp_commits_now;
   endfunction
 
-  // Starts a measured window
+  // Measured window start
   function void clear_stats();
     n_cycles = 0;
     n_offered_not_ready = 0;
@@ -129,7 +131,8 @@ class pn_env;
     backend.commit_latency.delete();
   endfunction
 
-  // No mispredictions of its own, squash-afters, flushes or commit stalls
+  // RUNNING
+  // Quiet back end
   function void no_random_events();
     backend.p_misp = 0;
     backend.sqa_on = 0;
@@ -139,7 +142,7 @@ class pn_env;
     backend.p_hold = 100;
   endfunction
 
-  // Steps until fetch has nothing left and every branch has retired
+  // Run until every branch retires
   task run_until_done(longint limit);
     longint n = 0;
     while (!(fetch.idle() && backend.live_q.size() == 0 && model.live_count() == 0)) begin
@@ -209,7 +212,8 @@ class pn_env;
     repeat (n) step();
   endtask
 
-  // Reset asserts just after time zero so that every flop sees its edge
+  // RESET
+  // Reset asserts just after time zero so that every flop sees the edge.
   task start();
     zero_inputs();
     #3;
@@ -238,6 +242,7 @@ class pn_env;
     backend.last_commit_cycle = cycle;
   endtask
 
+  // REGISTER ACCESS
   task apb_write(bit [11:0] addr, bit [31:0] data);
     pn_apb_op op = apb.add(1, addr, data);
     while (!op.done) step();
@@ -249,14 +254,14 @@ class pn_env;
     data = op.rdata;
   endtask
 
-  // Queued together, so they run back to back
+  // Back-to-back transfers
   task apb_burst(pn_apb_op ops[$]);
     foreach (ops[k]) apb.q.push_back(ops[k]);
     while (!ops[$].done) step();
   endtask
 
-  // Stop fetch and random events, resolve and retire every live branch, and
-  // wait until every training op has been reported
+  // END OF TEST
+  // Drain branches and training ops
   task drain(int limit = 20000);
     int n = 0;
     fetch.stop = 1;

@@ -1,10 +1,10 @@
 class pn_block_source;
-  // corrected is set for the block offered in a redirect cycle or after a flush
+  // corrected marks the block offered in a redirect or flush cycle.
   virtual function pn_block next(longint cycle, bit corrected);
     return null;
   endfunction
 
-  // Every cycle, before the back end takes the response of the cycle
+  // Called every cycle before the back end takes the response.
   virtual function void observe(pn_sample_t s);
   endfunction
 
@@ -16,8 +16,8 @@ class pn_block_source;
   endfunction
 endclass
 
-// Blocks come from, in order of precedence: force_q (one a cycle), source when
-// set, block_q when use_queue is set, else the random generator below
+// A block comes from force_q first, then from the source if one is set, then
+// from block_q if use_queue is set, and otherwise from the random generator.
 class pn_fetch;
   pn_cfg          cfg;
   pn_block_source source;
@@ -68,7 +68,6 @@ class pn_fetch;
     if (source != null) b = source.next(c, corrected);
     else if (use_queue) b = block_q.size() ? block_q.pop_front() : null;
     else b = random_block();
-    if (b != null) b.corrected = corrected;
     return b;
   endfunction
 

@@ -4,8 +4,6 @@ class pn_entry;
   int        y;
   bit        d;
   bit        path_dir;                  // d, flipped once its misprediction won
-  int        slot;
-  longint    accept_cycle;
   int        wread[];                   // banks 0..H as read
   int        sr_before[];
   bit [30:0] sg_before;
@@ -22,7 +20,6 @@ endclass
 
 class pn_pending_block;
   longint    cycle;
-  bit [38:0] addr;
   bit [1:0]  slot_valid;
   int        row[2];
   int        w0[];
@@ -92,7 +89,6 @@ class pn_model;
   bit              in_reset_prev = 1;
   longint          sweep_first;
   longint          ready_from;
-  longint          last_commit_cycle;
 
   // OBSERVATION HISTORY
   bit [447:0]      sr_end_prev;
@@ -114,10 +110,9 @@ class pn_model;
   int              exempt_killed;
   longint          corrected_watch = -1;
 
-  // EVENTS OF THE LAST CYCLE, FOR THE ENV
+  // EVENTS OF THE LAST CYCLE
   bit              last_redirect;
   bit              last_redirect_req;
-  int              last_winner_age;
   int              last_winner_tag;
   bit              last_winner_keep;
   bit              prev_redirect;
@@ -176,7 +171,6 @@ class pn_model;
     pend = null;
     exp_cur = '{default: 0};
     exp_next = '{default: 0};
-    last_commit_cycle = -10;
     sr_end_prev = 0;
     sg_end_prev = 0;
     event_prev = 1;
@@ -218,12 +212,12 @@ class pn_model;
     return head_tag + ring_q.size() > cfg.ring;
   endfunction
 
-  // The n-th update since reset sits in entry n mod UQ
+  // Queue entry of an update
   function int entry_index(longint seq);
     return int'(seq & longint'(cfg.uq - 1));
   endfunction
 
-  // Entries taken or claimed by a trained commit, oldest unfreed first
+  // Queue occupancy
   function int update_level();
     return int'(trained - oldest_seq);
   endfunction
@@ -252,8 +246,8 @@ class pn_model;
     if (s.in_reset) begin
       reset_state();
       in_reset_prev = 1;
-      // From a random start the synchronized reset may already be low, so
-      // it has no falling edge before the first clock edge
+      // The first cycle is skipped, because from a random start the
+      // synchronized reset can be low before the first edge.
       if (c > 0) check_reset_outputs(s);
       return;
     end
@@ -264,7 +258,7 @@ class pn_model;
     end
     sweeping = c < ready_from;
 
-    // Interface specification, Reset: one wait state in the first cycle out of reset
+    // The first cycle out of reset has one APB wait state.
     sb.check(s.pready == (c != sweep_first), "pn_apb_pready wrong outside reset");
     if (s.psel && s.penable && c == sweep_first) sb.hit("apb_first_cycle_after_reset");
     if (s.psel && !s.penable && apb_done_prev) sb.hit("apb_back_to_back");
@@ -276,7 +270,7 @@ class pn_model;
 
     check_response(s);
 
-    // Handshakes
+    // Request and commit handshakes
     accepted = s.req_valid && s.req_ready;
     ncmt = 0;
     if (s.cmt_ready && s.cmt_valid[0]) ncmt = s.cmt_valid[1] ? 2 : 1;
@@ -312,7 +306,7 @@ class pn_model;
       if (!chk.legal()) sb.fail("request breaks the slot rules", chk.image());
     end
 
-    // Winner
+    // Recovery winner
     res_misp = 0;
     if (!sweeping) begin
       for (int p = 0; p < 2; p++) begin
@@ -371,7 +365,6 @@ class pn_model;
     end else if (w_idx >= 0) begin
       event_now = 1;
       last_redirect = 1;
-      last_winner_age = w_idx;
       last_winner_tag = ring_q[w_idx].tag;
       last_winner_keep = w_keep;
       last_redirect_req = s.req_valid;
@@ -394,14 +387,13 @@ class pn_model;
     end else begin
       track_corrected(0);
       do_commits(s, c, ncmt);
-      if (pend != null) predict(pend, c);
+      if (pend != null) predict(pend);
     end
 
     if (accepted && flush_prev) sb.hit("request_after_flush");
     flush_prev = s.flush && !sweeping;
     if (accepted && !s.flush) pend = capture(s, c, event_now);
     else pend = null;
-    if (ncmt > 0) last_commit_cycle = c;
 
     apply_reports(s, c);
     if (cmt_ready_prev) check_ready_room(c);
@@ -417,6 +409,7 @@ class pn_model;
     exp_next = '{default: 0};
   endfunction
 
+  // RESPONSE
   function void check_reset_outputs(pn_sample_t s);
     sb.check(!s.req_ready && !s.cmt_ready && !s.pready, "ready high in reset",
              $sformatf("req %b cmt %b apb %b", s.req_ready, s.cmt_ready, s.pready));
@@ -447,10 +440,10 @@ class pn_model;
     end
   endfunction
 
+  // PREDICTION
   function pn_pending_block capture(pn_sample_t s, longint c, bit redirect_now);
     pn_pending_block p = new();
     p.cycle = c;
-    p.addr = s.req_addr;
     p.slot_valid = s.req_slot_valid;
     cfg.block_rows(s.req_addr, s.req_slot_valid, s.req_slot_offset, p.row[0], p.row[1]);
     p.w0 = new[cfg.banks];
@@ -478,7 +471,7 @@ class pn_model;
     return p;
   endfunction
 
-  function void predict(pn_pending_block p, longint c);
+  function void predict(pn_pending_block p);
     pn_expect_rsp_t e = '{default: 0};
     e.valid = 1;
     e.hist = sg;
@@ -495,8 +488,6 @@ class pn_model;
       n = new();
       n.tag = next_tag;
       n.row = p.row[k];
-      n.slot = k;
-      n.accept_cycle = p.cycle;
       n.y = sr[cfg.h] + wr[0];
       n.d = p.enable ? (n.y >= 0) : 1'b0;
       n.path_dir = n.d;
@@ -529,7 +520,7 @@ class pn_model;
     exp_next = e;
   endfunction
 
-  // Walk from R and G along the surviving path with the weights each branch read
+  // RESTORE AND COMMIT
   function void restore(int w_idx, bit keep);
     int s[] = r;
     bit [30:0] h = g;
@@ -586,7 +577,8 @@ class pn_model;
     end
   endfunction
 
-  // The update enters the queue at the end of its T1 cycle (install_updates)
+  // TRAINING
+  // The update is staged here and enters the queue at the end of its T1 cycle.
   function void push_update(pn_entry e, bit o, longint c);
     pn_update u = new();
     u.seq = trained;
@@ -612,7 +604,7 @@ class pn_model;
   endfunction
 
   // An entry is free once every op of its update has taken effect, so an
-  // update may take an entry whose last op is reported in its own T1 cycle
+  // update may take an entry whose last op is reported in its own T1 cycle.
   function void install_updates(longint c);
     while (staged_q.size() > 0 && staged_q[0].push_cycle < c) begin
       pn_update u = staged_q.pop_front();
@@ -632,7 +624,7 @@ class pn_model;
   endfunction
 
   // Ready was high in cycle c - 1, so two commits accepted then, both
-  // training, must find their entries free at the end of their T1 cycle c
+  // training, must find their entries free at the end of their T1 cycle c.
   function void check_ready_room(longint c);
     longint first = trained_end.exists(c - 2) ? trained_end[c - 2] : 0;
     for (longint seq = first; seq < first + 2; seq++) begin
@@ -643,10 +635,9 @@ class pn_model;
     end
   endfunction
 
-  // Whether every entry that the commits of cycles c - 1 - slack to c - 1 and
-  // two more could take was free by the end of cycle c - 1 - slack. Commits up
-  // to that cycle count as trained or not by their decision, later ones as
-  // trained.
+  // Whether every entry that the commits of cycles c - 1 - slack to c - 1, and
+  // two more, could take was free by the end of cycle c - 1 - slack. Commits
+  // after that cycle count as trained.
   function bit room_certain(longint c, int slack);
     longint limit = c - 1 - slack;
     longint first = trained_end.exists(limit - 1) ? trained_end[limit - 1] : 0;
@@ -656,7 +647,7 @@ class pn_model;
     return 1;
   endfunction
 
-  // Ops of one cycle are applied oldest update first
+  // Take-effect reports, oldest first
   function void apply_reports(pn_sample_t s, longint c);
     bit [1023:0] left_bits;
     int per_weight[string];
@@ -705,6 +696,7 @@ class pn_model;
     while (freed_at.first(old_seq) && old_seq < oldest_seq - 4 * cfg.uq) freed_at.delete(old_seq);
   endfunction
 
+  // COUNTERS AND OBSERVED STATE
   function void count_events(pn_sample_t s, longint c, int ncmt);
     int ev[4];
     ev[0] = exp_cur.valid ? int'(exp_cur.answered[0]) + int'(exp_cur.answered[1]) : 0;
@@ -723,6 +715,7 @@ class pn_model;
       counter_cleared[k] = 0;
     end
   endfunction
+
   function void observe_state(pn_sample_t s, bit event_now);
     if (!event_prev && check_sr_obs) begin
       sb.check((s.sr_q & sr_mask) == sr_end_prev, "pn_sum_sr_q differs from the model's SR");
@@ -762,7 +755,7 @@ class pn_model;
     else bubbles++;
   endfunction
 
-  // The corrected block must reach P1 unkilled to be answered two cycles later
+  // Corrected block outcome
   function void track_corrected(bit killed);
     if (corrected_watch < 0) return;
     if (killed) exempt_killed++;
@@ -799,8 +792,8 @@ class pn_model;
           if (busy) sb.hit("status_read_in_sweep");
         end
         REG_CONFIG: expect_data = {8'(cfg.uq_w), 8'(cfg.ring_w), 8'(cfg.log2n), 8'(cfg.h)};
-        // The value at the start of the access phase: every event of earlier
-        // cycles counted, none of this one
+        // A counter reads as it stood at the start of the access phase,
+        // without the events of this cycle.
         default: begin
           int k = (a - REG_NPRED) >> 2;
           expect_data = counter[k];
@@ -830,7 +823,8 @@ class pn_model;
     endcase
   endfunction
 
-  // Updates that are still waiting for reports
+  // DRAIN AND COVERAGE
+  // Ops not yet reported
   function int pending_ops();
     int n = 0;
     for (longint seq = oldest_seq; seq < pushed; seq++) n += uq_arr[entry_index(seq)].left;

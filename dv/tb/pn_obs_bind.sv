@@ -1,5 +1,4 @@
-// Rebuilds the per-op take-effect vector from the lane report: an op taken on
-// a held weight counts at once, a deferred op when its entry's value arrives.
+// WEIGHT STORE MONITOR
 module pn_wgt_obs #(
     parameter integer BANKS  = 32,
     parameter integer UQ_W   = 4,
@@ -22,6 +21,7 @@ module pn_wgt_obs #(
 
   initial pn_obs_pkg::wgt_bound = 1;
 
+  // Rebuilt take-effect vector
   always @(negedge clk) begin
     done = '0;
     if (!rst_n) begin
@@ -47,6 +47,7 @@ module pn_wgt_obs #(
   end
 endmodule
 
+// SUM AND TRAINING MONITORS
 module pn_sum_obs #(
     parameter integer SR_WIDTH = 434,
     parameter integer H_WIDTH  = 31
@@ -77,6 +78,7 @@ module pn_trn_obs #(
   end
 endmodule
 
+// BINDINGS
 bind pn_wgt pn_wgt_obs #(
     .BANKS (BANKS),
     .UQ_W  (UQ_W),

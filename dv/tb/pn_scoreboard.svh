@@ -4,7 +4,6 @@ class pn_scoreboard;
   int          max_errors = 10;
   int          cover_hits[string];
   longint      cycle;
-  bit          verbose;
 
   function void check(bit ok, string what, string detail = "");
     checks++;
@@ -26,7 +25,7 @@ class pn_scoreboard;
     return cover_hits.exists(name) ? cover_hits[name] : 0;
   endfunction
 
-  // A directed test that never reached its case has not tested it
+  // Directed case reached
   function void require(string name, int at_least = 1);
     checks++;
     if (count(name) < at_least)

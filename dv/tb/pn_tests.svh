@@ -1,4 +1,4 @@
-// One draw per run of the random tests
+// RANDOM TRAFFIC KNOBS
 class pn_traffic_knobs;
   rand int p_valid;
   rand int p_misp;
@@ -39,6 +39,7 @@ class pn_traffic_knobs;
   endfunction
 endclass
 
+// TESTS
 class pn_tests;
   pn_env   env;
   pn_cfg   cfg;
@@ -83,7 +84,7 @@ class pn_tests;
     env.finish();
   endtask
 
-  // HELPERS
+  // COMMON STEPS
   function void freeze();
     env.backend.resolve_on = 0;
     env.backend.commit_on = 0;
@@ -102,8 +103,7 @@ class pn_tests;
     env.fetch.slot_weight = '{slots == 0, slots == 1, slots == 2};
   endfunction
 
-  // Queue blocks of one address whose outcomes follow pattern (bit k of the
-  // pattern for the k-th branch, repeating every period)
+  // Patterned one-address blocks
   function void pattern_blocks(int n, bit [38:0] addr, bit [63:0] pattern, int period);
     env.fetch.use_queue = 1;
     for (int k = 0; k < n; k++) begin
@@ -163,8 +163,8 @@ class pn_tests;
   endtask
 
   // DIRECTED
-  // Random two-slot blocks between blocks of a few addresses whose slot 0
-  // always falls through or always jumps, so that both cases train in
+  // Blocks whose slot 0 always falls through or always jumps are mixed into
+  // random traffic so that both cases train.
   task slot0_taken();
     bit [38:0] biased[8];
     foreach (biased[k]) biased[k] = {$urandom, $urandom} & 39'h7f_ffff_ffff;
@@ -195,7 +195,6 @@ class pn_tests;
   endtask
 
   task y_zero();
-    bit [31:0] v;
     env.run(300);
     env.sb.require("y_zero_taken");
     env.apb_write(REG_CTRL, 0);
@@ -205,7 +204,7 @@ class pn_tests;
     env.sb.require("predict_disabled", 20);
   endtask
 
-  // Alternating outcomes drive the odd banks to -128 at one row
+  // Alternating outcomes drive the odd banks to -128 at one row.
   task neg_min();
     env.apb_write(REG_THETA, 32'h1fff);
     one_address(1);
@@ -239,7 +238,7 @@ class pn_tests;
     env.sb.require("two_ops_one_weight_one_cycle");
   endtask
 
-  // |y| = THETA trains and |y| = THETA + 1 does not when the prediction was right
+  // THETA edge of training
   task theta_edge();
     env.backend.p_misp = 0;
     env.backend.commit_on = 0;
@@ -260,7 +259,7 @@ class pn_tests;
       v = env.backend.live_q[0].y < 0 ? -env.backend.live_q[0].y : env.backend.live_q[0].y;
       if (v == 0) v = 1;
       if (k % 4 >= 2) begin
-        // The write lands in the access cycle of the commit and must govern it
+        // The write lands in the access cycle of the commit and must govern it.
         env.apb_write(REG_THETA, k % 2 ? v : v - 1);
         void'(env.apb.add(1, REG_THETA, k % 2 ? v - 1 : v));
         env.step();
@@ -282,7 +281,7 @@ class pn_tests;
     env.sb.require("commit_in_theta_write_cycle", 10);
   endtask
 
-  // Two mispredictions in one cycle, older on either port, with and without the live range wrapped
+  // Two mispredictions in one cycle
   task dual_misp();
     env.backend.p_misp = 3;
     env.backend.sqa_on = 0;
@@ -338,7 +337,6 @@ class pn_tests;
     env.backend.flush_on = 0;
     for (int k = 0; k < 2000 && (k < 200 || env.sb.count("resolve_commit_same_cycle") < 20 ||
                                  env.sb.count("resolve_commit_same_cycle_misp") < 20); k++) begin
-      int guard = 0;
       env.backend.commit_on = 0;
       env.backend.resolve_on = 0;
       until_live(3);
@@ -509,7 +507,7 @@ class pn_tests;
   endtask
 
   // Every commit trains and retires at two a cycle while fetch keeps every
-  // sub-bank busy, so the lanes fall behind
+  // sub-bank busy, which makes the lanes fall behind.
   task uq_full();
     env.apb_write(REG_THETA, 32'h1fff);
     env.backend.sqa_on = 0;
@@ -632,7 +630,7 @@ class pn_tests;
       env.run($urandom_range(1, 30));
       env.apb_write(REG_NPRED + 12'(4 * $urandom_range(0, 3)), $urandom);
     end
-    // Counter clears and reads back to back in traffic, among background reads
+    // Clears and reads in traffic
     env.apb.p_background_pm = 100;
     for (int k = 0; k < 60; k++) begin
       pn_apb_op ops[$];
@@ -657,7 +655,7 @@ class pn_tests;
   endtask
 
   // A loop of one block reads the same sub-banks every cycle while the lanes
-  // still hold ops for other rows of those sub-banks
+  // still hold ops for other rows of those sub-banks.
   task one_block_loop();
     env.apb_write(REG_THETA, 32'h1fff);
     env.fetch.p_valid = 100;
@@ -687,8 +685,8 @@ class pn_tests;
     end
   endtask
 
-  // Resolutions and squash-afters of tags that are not live must be ignored;
-  // the protocol checker flags each of them, and exactly those
+  // Events on tags that are not live must be ignored, and the protocol
+  // checker must flag exactly these.
   task stale_events();
     pn_obs_pkg::proto_quiet = 1;
     for (int k = 0; k < 200; k++) begin
@@ -701,7 +699,7 @@ class pn_tests;
       env.backend.stale_sqa = k % 3 == 0;
       env.step();
     end
-    // Stale events in the sweep are ignored as well
+    // Stale events in the sweep
     env.run(5);
     env.reset_pulse(2);
     while (env.cycle < env.model.ready_from - 4 || env.model.in_reset_prev) begin
@@ -718,13 +716,12 @@ class pn_tests;
     env.sb.require("squash_after_not_live", 20);
   endtask
 
-  // Hand-worked cases at H = 3 on a model of its own
+  // MODEL SELF-TEST
   task model_selftest();
     pn_cfg h3_cfg = new(3, 3, 3, 2);
     pn_scoreboard sb = env.sb;
     pn_model m = new(h3_cfg, sb);
     pn_pending_block p = new();
-    int w[];
     sb.check(h3_cfg.theta_reset == 19, "model: THETA at H=3");
     m.wt[1][1] = -128;
     m.wt[2][1] = 5;
@@ -739,18 +736,18 @@ class pn_tests;
       p.w1[j] = m.wt[j][2];
     end
     p.enable = 0;
-    m.predict(p, 1);
+    m.predict(p);
     sb.check(m.exp_next.answered == 2'b11 && m.exp_next.taken == 2'b00, "model: disabled block answers both slots");
     sb.check(m.exp_next.y[0] == 0, "model: y of slot 0");
-    // SR after slot 0 with d = 0: SR[3] = 0 + ~(-128) = 127, SR[2] = ~5 = -6, SR[1] = ~(-3) = 2
+    // Slot 0 with d = 0 leaves SR[3] = 0 + ~(-128) = 127, SR[2] = ~5 = -6 and SR[1] = ~(-3) = 2.
     sb.check(m.exp_next.y[1] == 137, "model: y of slot 1 chains on slot 0", $sformatf("%0d", m.exp_next.y[1]));
     sb.check(m.sr[3] == -7 && m.sr[2] == 1 && m.sr[1] == -1, "model: SR after slot 1",
              $sformatf("%0d %0d %0d", m.sr[1], m.sr[2], m.sr[3]));
     sb.check(m.ring_q.size() == 2 && m.ring_q[1].tag == 1, "model: tags");
-    // Restore after slot 0 flipped to taken: SR[3] = -128, SR[2] = 5, SR[1] = -3
+    // Slot 0 flipped to taken restores SR[3] = -128, SR[2] = 5 and SR[1] = -3.
     m.restore(0, 0);
     sb.check(m.sr[3] == -128 && m.sr[2] == 5 && m.sr[1] == -3 && m.sg == 3'b001, "model: restore after slot 0");
-    // Training of slot 0 committed taken with the path at row 0 and G zero
+    // Slot 0 committed taken
     m.ring_q = m.ring_q[0:0];
     m.theta = 19;
     m.enable = 1;

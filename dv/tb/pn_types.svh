@@ -1,4 +1,4 @@
-// One cycle as seen at the ports and through the bound monitors
+// CYCLE SAMPLE AND DRIVE
 typedef struct {
   longint          cycle;
   bit              in_reset;
@@ -39,7 +39,6 @@ typedef struct {
   bit [30:0]       g_q;
 } pn_sample_t;
 
-// Inputs driven for one cycle
 typedef struct {
   bit            req_valid;
   bit [38:0]     req_addr;
@@ -61,6 +60,7 @@ typedef struct {
   bit [31:0]     pwdata;
 } pn_drive_t;
 
+// REGISTER MAP
 localparam bit [11:0] REG_CTRL = 12'h000;
 localparam bit [11:0] REG_THETA = 12'h004;
 localparam bit [11:0] REG_STATUS = 12'h008;
@@ -70,6 +70,7 @@ localparam bit [11:0] REG_NCMT = 12'h014;
 localparam bit [11:0] REG_NMISP = 12'h018;
 localparam bit [11:0] REG_NSTALL = 12'h01C;
 
+// CONFIGURATION
 class pn_cfg;
   int h;
   int log2n;
@@ -95,7 +96,7 @@ class pn_cfg;
     theta_reset = (193 * h + 1400) / 100;
   endfunction
 
-  // Fields of PC[38:1], lowest first, the last one zero-extended
+  // Row hash of PC fields
   function int pc_row(bit [38:0] pc);
     int row = 0;
     for (int lsb = 1; lsb <= 38; lsb += log2n) begin
@@ -120,7 +121,7 @@ class pn_cfg;
   endfunction
 endclass
 
-// A fetch block; outcomes are optional and come from a trace when set
+// FETCH BLOCK
 class pn_block;
   static int next_id;
   int        id;
@@ -129,7 +130,6 @@ class pn_block;
   bit [3:0]  offset[2];
   bit [1:0]  outcome;
   bit        outcome_set;
-  bit        corrected;
   longint    accept_cycle;
 
   function new();
@@ -151,6 +151,7 @@ class pn_block;
   endfunction
 endclass
 
+// WEIGHT ARITHMETIC
 function automatic int sat_step(int w, bit inc);
   if (inc) return (w >= 127) ? 127 : w + 1;
   return (w <= -128) ? -128 : w - 1;

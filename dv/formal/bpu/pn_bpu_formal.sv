@@ -1,5 +1,3 @@
-// Whole block under a port environment that keeps the interface rules; the
-// properties are the assertions of the bound invariant checker.
 module pn_bpu_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,
@@ -96,7 +94,7 @@ module pn_bpu_formal #(
   always @(posedge clk) started <= 1'b1;
   always @(*) assume (rst_n == started);
 
-  // LIVE BRANCHES AS THE CHECKER TRACKS THEM
+  // LIVE BRANCHES OF THE CHECKER
   wire [TAG_W-1:0] head = dut.u_pn_bpu_inv_chk.head_q;
   wire [PTR_W-1:0] occ = dut.u_pn_bpu_inv_chk.occ_q;
   wire [RING-1:0] fresh = dut.u_pn_bpu_inv_chk.fresh_q;
@@ -115,8 +113,7 @@ module pn_bpu_formal #(
   endfunction
 
   // RESOLUTIONS AND SQUASH-AFTER
-  // Each live branch is resolved once, from the cycle after its response;
-  // a squash-after names a live branch whose response has gone out.
+  // Each live branch resolved once
   wire [TAG_W-1:0] res_tag_0 = pn_res_tag[0+:TAG_W];
   wire [TAG_W-1:0] res_tag_1 = pn_res_tag[TAG_W+:TAG_W];
 
@@ -130,10 +127,8 @@ module pn_bpu_formal #(
   end
 
   // COMMITS
-  // Slot 0 carries the oldest live branch and slot 1 the next, each resolved
-  // by this cycle with its resolution's outcome. A branch younger than this
-  // cycle's mispredicting resolution or squash-after is on the wrong path and
-  // never commits.
+  // A branch younger than this cycle's mispredicting resolution or
+  // squash-after is on the wrong path and must not commit.
   genvar k;
   generate
     for (k = 0; k < 2; k = k + 1) begin : g_commit
@@ -188,8 +183,7 @@ module pn_bpu_formal #(
   end
 
   // PROPERTIES
-  // The checker's conditions, asserted in the cycle they describe. A task
-  // picks its group with a define.
+  // Groups chosen by define
 `ifdef CHECK_RECOVERY
   always @(*) begin
     assert (dut.u_pn_bpu_inv_chk.ok_sr_path);
@@ -224,8 +218,7 @@ module pn_bpu_formal #(
 `ifdef CHECK_SATURATION
   // TRACKED WEIGHT FROM ANY START
   // The task cuts the clear sweep, so the table starts from any contents. The
-  // tracked weight is learned from a read that no op can have passed, and
-  // from then on it takes each op of the report as one saturating step.
+  // tracked weight is learned from a read that no op can have passed.
   reg [1:0] track_bank_q;
   reg [LOG2N-1:0] track_row_q;
 
@@ -234,7 +227,7 @@ module pn_bpu_formal #(
     track_row_q  <= track_row;
   end
 
-  // The lanes see no sweep; a cut point frees their sweep input.
+  // Lane sweep inputs held low
   always @(*) begin
     assume (!dut.u_wgt.g_bank[0].u_lane.pn_wgt_sweep_q);
     assume (!dut.u_wgt.g_bank[1].u_lane.pn_wgt_sweep_q);

@@ -1,4 +1,3 @@
-// Counter reads of the register unit against counters kept in the harness.
 module pn_csr_formal #(
     parameter integer H          = 3,
     parameter integer LOG2N      = 3,
@@ -94,9 +93,8 @@ module pn_csr_formal #(
   end
 
   // COUNTERS
-  // An event counts in its own cycle, a write clears and wins over an event
-  // of its cycle, and a read returns the value at the start of its access
-  // phase. From a free start a counter is known from its first read on.
+  // A write clears a counter and wins over an event of its cycle. From a free
+  // start a counter is known from its first read on.
   reg [31:0] count_q[4];
   reg [3:0] known_q = 4'b0;
   reg [3:0] wrapped_q = 4'b0;           // passed 2^32 since the last write

@@ -1,4 +1,3 @@
-// Recovery winner select against the oldest live event of the cycle.
 module pn_rcv_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,
@@ -65,9 +64,7 @@ module pn_rcv_formal #(
   always @(*) assume (started || !rst_n);
 
   // ENVIRONMENT
-  // The ring never holds more than RING branches, and two resolutions of one
-  // cycle never carry one tag. Tags that are not live stay allowed, because
-  // the unit must ignore them.
+  // Tags that are not live stay allowed, because the unit must ignore them.
   wire [TAG_W-1:0] tag_0 = pn_res_tag[0+:TAG_W];
   wire [TAG_W-1:0] tag_1 = pn_res_tag[TAG_W+:TAG_W];
 
@@ -77,7 +74,7 @@ module pn_rcv_formal #(
   end
 
   // REFERENCE WINNER
-  // Ages count from the oldest live branch; an event of age RING means none.
+  // An age of RING means no event.
   wire [TAG_W-1:0] head_tag = pn_trk_head_q[TAG_W-1:0];
   wire [TAG_W-1:0] age_0 = tag_0 - head_tag;
   wire [TAG_W-1:0] age_1 = tag_1 - head_tag;

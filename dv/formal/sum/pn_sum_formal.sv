@@ -1,4 +1,3 @@
-// Partial-sum engine against the prediction recurrence, restore included.
 module pn_sum_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,

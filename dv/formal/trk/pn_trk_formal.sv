@@ -1,4 +1,3 @@
-// Branch ring: restore data of a redirect winner, occupancy and pointers.
 module pn_trk_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,
@@ -96,7 +95,6 @@ module pn_trk_formal #(
   end
 
   // RING MODEL
-  // Head, live count and next tag as the interface specification defines them.
   reg [PTR_W-1:0] head_model;
   reg [PTR_W-1:0] live_model;
   wire [PTR_W-1:0] tail_model = head_model + live_model;
@@ -129,9 +127,6 @@ module pn_trk_formal #(
   endfunction
 
   // ENVIRONMENT
-  // Blocks enter only when ready; slots answer in order; a redirect names a
-  // live branch whose response has gone out; commits retire the oldest
-  // live branches, none younger than a redirect winner.
   reg [1:0] alloc_p2;
   reg [TAG_W-1:0] tag_p2;
 

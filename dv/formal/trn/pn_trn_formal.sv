@@ -87,9 +87,8 @@ module pn_trn_formal #(
   always @(*) assume (!pn_cmt_valid[1] || pn_cmt_valid[0]);
 
   // EXPECTED UPDATES
-  // The ops of a training commit as the specification forms them: bank 0
-  // trains the commit's own row, bank j the row j commits back, towards the
-  // outcome when G[j-1] agrees with it.
+  // Bank 0 trains the commit's own row and bank j the row j commits back,
+  // towards the outcome when G[j-1] agrees with it.
   function automatic [SUM_W-1:0] magnitude(input [SUM_W-1:0] y);
     magnitude = y[SUM_W-1] ? ~y + 1'b1 : y;
   endfunction
@@ -157,11 +156,9 @@ module pn_trn_formal #(
   end
 
   // LANES
-  // A lane takes op 0, or ops 0 and 1. A taken op takes effect at once
-  // (lane_now) or is deferred, and a deferred op takes effect in any later
-  // cycle (lane_arrive). Bit q of a lane's wait vector may be set only for a
-  // deferred op from entry q, and must be set for the oldest deferred op,
-  // because the lane entry that holds it waits with it as its oldest op.
+  // Wait bit q may be set only for a deferred op from entry q. It must be set
+  // for the oldest deferred op, because the lane entry that holds that op
+  // waits with it as its oldest.
   reg [UQ-1:0] deferred[0:BANKS-1];
   reg [COUNT_W-1:0] taken[0:BANKS-1];
   wire [BANKS-1:0] took_oldest;
@@ -195,7 +192,7 @@ module pn_trn_formal #(
           ((take0 && !lane_now[2*j]) ? ({{(UQ - 1) {1'b0}}, 1'b1} << entry0) : {UQ{1'b0}}) |
           ((take1 && !lane_now[2*j+1]) ? ({{(UQ - 1) {1'b0}}, 1'b1} << entry1) : {UQ{1'b0}});
 
-      // oldest deferred op, counted from the oldest entry in use
+      // oldest deferred op
       wire [UQ-1:0] older_deferred;
       for (q = 0; q < UQ; q = q + 1) begin : g_entry
         wire [UQ_W-1:0] index = q;
@@ -239,8 +236,6 @@ module pn_trn_formal #(
       assign defers_second[j] = deferred[j][second];
 
       // ORDER AND UNIQUENESS
-      // The stage holds the next two ops the lane has not taken, in column
-      // order, from updates pushed before the last edge.
       always @(*) begin
         if (rst_n) begin
           assert (valid0 == (ready_ops > 0));
@@ -256,8 +251,7 @@ module pn_trn_formal #(
   endgenerate
 
   // FREEING
-  // An entry is complete once every lane took its op and none still defers
-  // it; the oldest two complete entries leave one cycle later.
+  // The oldest two complete entries leave one cycle later.
   wire [COUNT_W-1:0] level = pushed - freed;
   wire complete_oldest = (level > 0) && (&took_oldest) && !(|defers_oldest);
   wire complete_second = complete_oldest && (level > 1) && (&took_second) && !(|defers_second);

@@ -1,4 +1,3 @@
-// Weight lane with modelled sub-banks against one saturating weight.
 module pn_wgt_formal #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,
@@ -77,8 +76,7 @@ module pn_wgt_formal #(
   always @(posedge clk) started <= 1'b1;
   always @(*) assume (rst_n == started);
 
-  // The clear sweep is left out: the table starts from any contents, and
-  // the tracked weight starts at initial_value.
+  // The clear sweep is left out, so the table starts from any contents.
   reg [LOG2N-1:0] tracked_q;
   always @(posedge clk) tracked_q <= tracked_row;
   always @(*) assume (!started || tracked_row == tracked_q);
@@ -115,7 +113,6 @@ module pn_wgt_formal #(
   endgenerate
 
   // PREDICTION READS
-  // Two reads of one block use two different sub-banks.
   wire [LOG2N-1:0] row0 = row_p0[0+:LOG2N];
   wire [LOG2N-1:0] row1 = row_p0[LOG2N+:LOG2N];
 
@@ -124,8 +121,6 @@ module pn_wgt_formal #(
   end
 
   // OP STREAM
-  // Ops come in queue order, entry n mod UQ for the n-th, and an entry is
-  // offered again only after its op was reported.
   reg [UQ_W-1:0] next_entry;
   reg [UQ-1:0] outstanding;
   reg [LOG2N-1:0] op_row_of[0:UQ-1];
@@ -163,8 +158,7 @@ module pn_wgt_formal #(
   end
 
   // TAKE EFFECT
-  // Rebuilt from the report: an op taken on a held weight takes effect at
-  // once, a deferred op when its lane entry's old value arrives.
+  // Rebuilt from the lane report
   reg [UQ-1:0] deferred_q[0:LANE-1];
   reg [UQ-1:0] deferred_next[0:LANE-1];
   integer slot;
@@ -199,7 +193,7 @@ module pn_wgt_formal #(
   endgenerate
 
   // TRACKED WEIGHT
-  // Ops reported in one cycle apply oldest first, each one saturating step.
+  // Oldest ops applied first
   function automatic [WGT_W-1:0] step(input [WGT_W-1:0] value, input inc);
     if (inc) step = (value == WGT_MAX) ? value : value + 1'b1;
     else step = (value == WGT_MIN) ? value : value - 1'b1;
@@ -229,7 +223,6 @@ module pn_wgt_formal #(
   end
 
   // WAIT BITS
-  // The oldest deferred op of every lane entry, counted from the next op taken.
   reg [UQ-1:0] wait_expect;
   reg [UQ_W-1:0] wait_older;
   reg wait_found;

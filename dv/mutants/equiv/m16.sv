@@ -1,5 +1,3 @@
-// Training unit against its mutant with the commit taken bit left unqualified.
-
 module m16_miter #(
     parameter integer H      = 3,
     parameter integer LOG2N  = 3,

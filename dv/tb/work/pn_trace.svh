@@ -14,7 +14,7 @@ class pn_trace;
     return pc.size();
   endfunction
 
-  // A record is "<pc hex> <0|1>"; returns 0 on a missing file or a bad line
+  // Records of "<pc hex> <0|1>"
   function bit load(int limit = 0);
     int           fd;
     int           line_no = 0;
@@ -64,7 +64,7 @@ class pn_trace;
   endfunction
 
   // Branches k and k+1 share a block when they sit in one 32-byte block in
-  // ascending order and k falls through
+  // ascending order and k falls through.
   function int block_size(int k);
     if (k + 1 >= pc.size()) return 1;
     if (outcome[k] || pc[k][38:5] != pc[k+1][38:5] || pc[k+1][4:1] <= pc[k][4:1]) return 1;

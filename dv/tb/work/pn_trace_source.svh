@@ -2,14 +2,14 @@ class pn_trace_block extends pn_block;
   int first;                            // trace index of slot 0, -1 on the wrong path
 endclass
 
-// Feeds the fetch model from a trace. A branch whose answered direction
-// differs from the trace sends fetch down a wrong path of sequential blocks
-// until its resolution redirects, then the trace resumes after that branch.
+// TRACE SOURCE
+// A mispredicted branch sends fetch down a wrong path of sequential blocks
+// until its resolution redirects.
 class pn_trace_source extends pn_block_source;
   pn_trace       trace;
   pn_fetch       fetch;
-  bit            follow_outcomes = 1;   // 0: the back end resolves with the predicted direction
-  bit            fall_through_first;    // outcomes: slot 0 of two-branch blocks not taken, all else taken
+  bit            follow_outcomes = 1;   // else resolved as predicted
+  bit            fall_through_first;    // only slot 0 of pairs not taken
 
   int            pos;
   bit            wrong;
@@ -101,7 +101,7 @@ class pn_trace_source extends pn_block_source;
     if (s.rsp_valid) answer(s);
   endfunction
 
-  // The response of a block accepted two cycles ago
+  // Response of a trace block
   function void answer(pn_sample_t s);
     pn_block blk;
     pn_trace_block tb;

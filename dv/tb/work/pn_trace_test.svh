@@ -13,7 +13,7 @@ class pn_trace_test;
     this.make_target = make_target;
   endfunction
 
-  // limit keeps the first branches of the trace, 0 keeps them all
+  // A limit of 0 loads the whole trace.
   task load(string path, bit follow_outcomes, int limit);
     trace = new(path);
     if (!trace.load(limit)) $fatal(1, "TEST FAILED: trace %s not loaded", path);
@@ -81,7 +81,7 @@ class pn_trace_test;
                cycle_list(source.refused));
   endfunction
 
-  // Every trace branch answered once, every answered branch committed once
+  // Trace completeness
   function void check_complete();
     longint answered = 0;
     foreach (source.answered[k]) answered += source.answered[k];
@@ -110,16 +110,15 @@ class pn_trace_test;
     return percent(right, counted);
   endfunction
 
-  // +NO_TARGETS reports a target without failing the run, for sweeps of a
-  // parameter that only measure
+  // +NO_TARGETS reports a missed target without failing the run, for the
+  // sweeps that only measure.
   function void target(bit met, string what);
     bit measure_only = $test$plusargs("NO_TARGETS");
     $display("TARGET %s: %s, measured by make %s", met ? "MET" : "MISSED", what, make_target);
     if (!measure_only) env.sb.check(met, "target missed", what);
   endfunction
 
-  // Answered branches a block, refused cycles and retire stalls in equal
-  // parts of the run
+  // Rates per run window
   function void window_lines(int parts);
     longint span = source.last_commit - source.ready_from + 1;
     for (int w = 0; w < parts; w++) begin
@@ -140,7 +139,7 @@ class pn_trace_test;
     end
   endfunction
 
-  // One line per run for the sweep tables
+  // Sweep table line
   function void measure_line(longint cycles);
     $display("MEASURE %s stalls %0d cycles %0d refused %0d", trace.path, env.n_retire_stall, cycles,
              env.n_offered_not_ready);

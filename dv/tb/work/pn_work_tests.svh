@@ -42,7 +42,7 @@ class pn_work_tests;
              t.name, env.model.redirects, env.model.corrected_accepted, env.model.bubbles);
   endfunction
 
-  // RETIRE STALLS ON A PROGRAM TRACE
+  // PROGRAM TRACE RETIRE STALLS
   task program_trace();
     pn_trace_test t = new(env, "program", make_target);
     longint cycles;
@@ -116,10 +116,9 @@ class pn_work_tests;
   endtask
 
   // TRAINING AT FULL THROUGHPUT
-  // A warm-up pass over the trace teaches slot 0 of every two-branch block to
-  // fall through and every other branch to jump. The measured pass resolves
-  // every branch as predicted, so nothing redirects, and THETA at its maximum
-  // makes every commit train.
+  // A warm-up pass teaches slot 0 of every two-branch block to fall through.
+  // The measured pass resolves every branch as predicted, and THETA at its
+  // maximum makes every commit train.
   task throughput_train_trace();
     pn_trace_test t = new(env, "throughput_train", make_target);
     pn_trace_source warm;
@@ -141,7 +140,7 @@ class pn_work_tests;
     t.start(1);
     env.apb_write(REG_THETA, THETA_MAX);
 
-    // Warm-up
+    // Warm-up pass
     env.run_until_done(t.cycle_limit);
     while (env.model.pending_ops() > 0) begin
       env.step();
@@ -181,7 +180,7 @@ class pn_work_tests;
              $sformatf("every commit training, retire stalls %.3f%% (%0d of %0d cycles) < %.1f%%", stall_pct,
                        env.n_retire_stall, cycles, RETIRE_STALL_LIMIT));
     // The run measures the full load only while slot 1 of the two-branch
-    // blocks is answered
+    // blocks is answered.
     t.target(answered >= FULL_LOAD,
              $sformatf("every commit training, %.3f answered branches a block >= %.2f over %0d blocks, %0d slot-1 branches behind a taken slot 0",
                        answered, FULL_LOAD, t.source.blocks, t.source.slots_skipped));

@@ -11,7 +11,7 @@ module tb_work #(
 
   pn_bpu_if bus (.clk(clk));
 
-  // Tags are RING_W bits at the ports and six in the interface
+  // Port widths to interface widths
   wire [2*RING_W-1:0] rsp_tag;
   wire [2*RING_W-1:0] res_tag;
   wire [2*RING_W-1:0] cmt_tag;

@@ -27,7 +27,7 @@ static int make_text(void)
     return n;
 }
 
-// token: 0 then a literal, or length then distance
+// A token is 0 and a literal, or a length and a distance.
 static int compress(const uint8_t *in, int n, uint8_t *out)
 {
     int pos = 0, len = 0;

@@ -18,9 +18,8 @@ interface pn_apb_if (
 endinterface
 
 // APB MASTER
-// Requests are driven on the falling edge and the slave's outputs are taken
-// through the clocking block, as they stand just before the rising edge that
-// ends the access phase.
+// Requests change on the falling edge, and the outputs are sampled just before
+// the rising edge that ends the access phase.
 class pn_apb_driver;
   virtual pn_apb_if vif;
   int unsigned wait_limit = 8;
@@ -65,8 +64,6 @@ class pn_apb_driver;
 endclass
 
 // REGISTER MODEL
-// Cycle-accurate: step() runs at every rising edge with the inputs of the
-// cycle that edge ends.
 class pn_csr_model;
   int h, log2n, ring_w, uq_w;
   bit enable;
@@ -210,7 +207,7 @@ module tb_pn_csr #(
       12'hFFC
   };
 
-  // STATUS at the setup and access edges of the last transfer
+  // STATUS during last transfer
   logic [31:0] status_setup;
   logic [31:0] status_access;
 
@@ -227,9 +224,8 @@ module tb_pn_csr #(
   endfunction
 
   // MODEL STEP
-  // Inputs change on the falling edge only, so this block and the design see
-  // the same values at the rising edge, and the outputs read here are those
-  // of the cycle the edge ends.
+  // Inputs change on the falling edge only, so this block sees at the rising
+  // edge what the design sees.
   always @(posedge clk) begin
     int unsigned events[4];
     bit setup_edge, access_edge;
@@ -268,7 +264,7 @@ module tb_pn_csr #(
     end
   end
 
-  // One transfer, checked against the model.
+  // Checked transfer
   task automatic access (logic [11:0] addr, bit write, logic [31:0] wdata = $urandom());
     logic [31:0] rdata, expected, alternate;
     bit slverr, timed_out;
@@ -384,7 +380,7 @@ module tb_pn_csr #(
       access (12'(12'h010 + 4 * i), 0);
     end
 
-    // Clear under traffic drops the event of the write cycle.
+    // Clears under traffic
     events_on = 1'b1;
     repeat (20) begin
       access (12'(12'h010 + 4 * $urandom_range(0, 3)), 1, $urandom());
@@ -416,7 +412,7 @@ module tb_pn_csr #(
       drv.idle();
       events_on = 1'b0;
       apply_reset($urandom_range(1, 4));
-      // access in the first cycle out of reset
+      // First cycle out of reset
       access (12'h000, 0);
       access (12'h004, 0);
       access (12'h010, 0);

@@ -1,5 +1,3 @@
-// Unit testbench of the partial-sum engine against an integer model.
-
 module tb_sum;
 
   parameter integer H = 31;
@@ -78,7 +76,7 @@ module tb_sum;
   int checks = 0;
   int errors = 0;
 
-  // Scenario counts, each must be seen
+  // SCENARIO COUNTS
   int seen_y_zero = 0;
   int seen_y_b_zero = 0;
   int seen_y_max = 0;
@@ -102,7 +100,7 @@ module tb_sum;
     return value;
   endfunction
 
-  // One prediction step: SR'[k] = SR[k-1] +/- weight of bank H-k+1
+  // Prediction step
   function automatic sums_t advance(input sums_t sr, input row_t weights, input bit taken);
     sums_t result;
     result[0] = 0;
@@ -153,7 +151,7 @@ module tb_sum;
     endcase
   endfunction
 
-  // A reachable sum: SR[k] holds k weights
+  // Reachable sums of k weights
   function automatic sums_t random_sums();
     sums_t sr;
     int pick = $urandom_range(9);
@@ -180,7 +178,7 @@ module tb_sum;
     sums_t base;
     int pick;
 
-    // Long runs of extreme weights push y to its limits
+    // Runs of extreme weights
     mode = (phase % 8 == 3) ? 1 : (phase % 8 == 5) ? 2 : 0;
     for (int j = 0; j <= H; j++) begin
       weights_a[j] = random_weight(mode, j);
@@ -202,7 +200,7 @@ module tb_sum;
     pn_trn_r_next = pack(r_next);
     pn_trn_g_next = random_history();
 
-    // Steer y_A or y_B to exactly zero
+    // Steer a sum to zero
     base = pn_rcv_restore_p1 ? ckpt_sr : model_sr;
     pick = $urandom_range(9);
     if (pick == 0 && base[H] >= -127 && base[H] <= 128) begin
@@ -303,7 +301,7 @@ module tb_sum;
       model_sr = unpack(pn_trn_r_next);
       model_sg = pn_trn_g_next;
     end else if (pn_rcv_kill_p1) begin
-      // hold
+      // state held
     end else if (live_b) begin
       model_sr = dir_b ? taken_b : not_taken_b;
       model_sg = shift_in(sg_b, dir_b);

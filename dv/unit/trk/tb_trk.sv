@@ -1,5 +1,3 @@
-// Unit testbench of the branch ring and recovery against a queue model.
-
 module tb_trk;
 
   parameter integer H = 31;
@@ -316,7 +314,7 @@ module tb_trk;
       end
     end
 
-    // commits of resolved branches that survive this cycle
+    // commits that survive this cycle
     limit = (winner < 0) ? live_q.size() : winner + 1;
     for (int slot = 0; slot < 2 && slot < limit; slot++) begin
       bit resolved_now;
@@ -345,7 +343,7 @@ module tb_trk;
     if (winner >= 0 && commits == winner + 1) seen_winner_commit++;
     if (winner >= 0 && pn_flush) seen_flush_over_redirect++;
 
-    // request port, ready as the request unit forms it
+    // request port and ready
     want = steady || ($urandom % 100 < fetch_pct);
     #1;
     pn_req_fire_p0 = want && (pn_trk_room_q || pn_rcv_room);
@@ -469,7 +467,7 @@ module tb_trk;
     expect_bit("ready with the ring full", pn_trk_room_q, 1'b0);
   endtask
 
-  // Squash-after of t in the cycle of the call, restore checked in the next one.
+  // Squash-after, restore checked next cycle
   task automatic squash_after(input int tag, input bit flipped);
     logic [CKPT_W-1:0] expected = flipped ? alt_m[tag] : sel_m[tag];
     expect_bit("checkpoints differ", alt_m[tag] !== sel_m[tag], 1'b1);
@@ -505,7 +503,7 @@ module tb_trk;
     older = live_q[1];
     branch = live_q[2];
 
-    // misprediction of t wins, then squash-afters of t keep the flipped state
+    // misprediction of t, then squash-afters
     forced_res = branch;
     step();
     expect_int("youngest after the misprediction", live_q[live_q.size()-1], branch);
@@ -514,7 +512,7 @@ module tb_trk;
     repeat (2) step();
     squash_after(branch, 1'b1);
 
-    // t squashed by an older misprediction and its tag allocated again
+    // tag reuse after older misprediction
     forced_res = older;
     step();
     budget = 4 * RING;
@@ -532,7 +530,7 @@ module tb_trk;
 
   // SEQUENCE
   initial begin
-    // Events during reset must leave the ring empty.
+    // Events during reset
     #1 rst_n = 1'b0;
     repeat (3) @(negedge clk);
     pn_flush = 1'b1;
@@ -558,7 +556,7 @@ module tb_trk;
     $display("random: %0d redirects (%0d squash-after), %0d flushes, %0d cycles full", redirects,
              keeps, flushes, full_cycles);
 
-    // many resolutions, mispredictions and squash-afters per cycle
+    // dense resolution traffic
     res_pct  = 80;
     misp_pct = 50;
     sqa_pct  = 25;
@@ -567,13 +565,13 @@ module tb_trk;
     misp_pct = 15;
     sqa_pct = 3;
 
-    // random traffic with a slow back end, so the ring is often full
+    // slow back end
     commit_pct = 12;
     repeat (CYCLES / 3) step();
     $display("slow back end: %0d cycles full", full_cycles);
     expect_bit("ring seen full", full_cycles > 0, 1'b1);
 
-    // ring full: mispredict the oldest, then the youngest, then flush
+    // full ring recoveries
     fill_ring();
     forced_res = live_q[0];
     step();
@@ -589,7 +587,7 @@ module tb_trk;
     step();
     expect_bit("ready after a flush with the ring full", pn_trk_room_q, 1'b1);
 
-    // squash-after of a branch whose misprediction has won
+    // squash-after of a redirected branch
     mispredict_then_squash_after();
 
     // Fixed-latency back end at 1.3 branches a cycle must never see ready low.
@@ -604,7 +602,7 @@ module tb_trk;
     expect_int("stalls at the fixed latency", stall_cycles, 0);
     steady = 1'b0;
 
-    // random traffic after the directed part
+    // random traffic again
     fetch_pct = 90;
     two_pct = 30;
     empty_pct = 5;

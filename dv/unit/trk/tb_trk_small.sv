@@ -1,5 +1,3 @@
-// Ring testbench at the small configuration of the formal proofs.
-
 module tb_trk_small;
 
   tb_trk #(

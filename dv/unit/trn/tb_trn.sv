@@ -1,5 +1,3 @@
-// Unit testbench of the training unit against its own model.
-
 `timescale 1ns / 1ps
 
 package tb_trn_pkg;
@@ -57,7 +55,6 @@ interface trn_if (
 endinterface
 
 // COMMIT RECORD
-// Outcome and the ring data that the tracker returns for one commit.
 class trn_commit;
   bit taken;
   bit dir;
@@ -72,9 +69,8 @@ class trn_update;
 endclass
 
 // MODEL
-// R, G and path as the specification states them, and the queue as seen from
-// the ports: pushes in commit order, and an entry leaves the cycle after its
-// last op took effect, at most two a cycle, oldest first.
+// An entry leaves the cycle after its last op took effect, at most two a cycle
+// and oldest first.
 class trn_model;
   int r[H+1];  // r[0] is the constant zero
   bit g[H];  // g[0] is the most recent outcome
@@ -136,7 +132,7 @@ class trn_model;
     return n < pushed && reports[n] == BANKS;
   endfunction
 
-  // entries that leave at this edge
+  // entries leaving at this edge
   function int frees();
     if (!complete(freed)) return 0;
     if (!complete(freed + 1)) return 1;
@@ -153,11 +149,9 @@ class trn_model;
 endclass
 
 // LANE MODEL
-// Takes ops from the stage at a random rate. An op takes effect at once, or is
-// deferred into a lane entry of its own or into a waiting one, and takes effect
-// with every op of that entry when the entry's old value arrives. The wait
-// bits are registered: bit q is set while an entry waits with its oldest op
-// from queue entry q. A starved lane takes nothing until its starve cycle.
+// A deferred op takes effect with every op of its lane entry when the entry's
+// old value arrives. Wait bit q is set while an entry waits with its oldest op
+// from queue entry q.
 class trn_lane;
   int index;
   int taken;
@@ -204,7 +198,7 @@ class trn_lane;
     entries   = $urandom_range(slow ? 2 : LANE_MAX, 1);
   endfunction
 
-  // wait bits as the lane's registers hold them this cycle
+  // registered wait bits
   function void sample_wait();
     wait_bits = '0;
     foreach (busy[e]) if (busy[e]) wait_bits[first[e]%UQ] = 1'b1;
@@ -222,8 +216,8 @@ class trn_lane;
     return -1;
   endfunction
 
-  // Ops of this cycle: takes, then arrivals, so an op joining an entry whose
-  // value arrives in the same cycle takes effect with it.
+  // Takes come before arrivals, so an op that joins an entry whose value
+  // arrives in the same cycle takes effect with it.
   function int choose(int cycle, int available);
     int count = 0;
     effect_list.delete();
@@ -279,7 +273,7 @@ class trn_env;
   int checks;
   int errors;
 
-  // stimulus settings of the current phase
+  // phase settings
   int offer_pct;
   int pair_pct;
   int hold_pct;
@@ -510,8 +504,7 @@ class trn_env;
   endfunction
 
   // FREE RULE
-  // The rule of the microarchitecture, from the lane model's take counts and
-  // wait bits. It must agree with the model's take-effect count.
+  // Frees by take counts
   function bit all_took(int n);
     foreach (lanes[j]) if (lanes[j].taken <= n) return 1'b0;
     return 1'b1;
@@ -548,7 +541,7 @@ class trn_env;
     if (offer_valid[0] && !ready_exp && !sweep && !reset_now) cov_credit_stall++;
     if (fires == 2) cov_pairs++;
 
-    // frees come from take pointers and wait bits registered before this edge
+    // frees by the registered state
     frees = model.frees();
     check(rule_frees() == frees, $sformatf(
           "free rule gives %0d entries, take effects %0d", rule_frees(), frees));
@@ -616,7 +609,7 @@ class trn_env;
     ready_exp = 1'b0;
   endfunction
 
-  // One cycle: inputs change and outputs are checked at the falling edge.
+  // One cycle at the falling edge
   task cycle_once();
     @(negedge vif.clk);
     cycle++;
@@ -675,9 +668,8 @@ class trn_env;
     end
   endtask
 
-  // Every commit trains, mostly two a cycle, while one lane is starved: the
-  // queue fills and commit ready must hold back exactly enough. Single commits
-  // are offered now and then, because a held pair waits for two credits.
+  // One lane is starved while every commit trains, so the queue fills. Single
+  // commits are offered now and then, because a held pair waits for two credits.
   task phase_starved(int rounds);
     offer_pct  = 100;
     hold_pct   = 80;
@@ -747,8 +739,7 @@ class trn_env;
     end
   endtask
 
-  // Lanes defer every op into one or two entries that wait long, so they
-  // fill up, refuse ops and hold the oldest queue entry by their wait bits.
+  // Lanes filled by long waits
   task phase_full_lanes(int cycles);
     offer_pct = 90;
     pair_pct  = 70;
@@ -763,7 +754,7 @@ class trn_env;
     run_cycles(cycles);
   endtask
 
-  // Reset while lanes hold deferred ops and the queue is in use.
+  // Reset with lanes waiting
   function bit lanes_waiting();
     foreach (lanes[j]) if (!lanes[j].idle()) return 1'b1;
     return 1'b0;

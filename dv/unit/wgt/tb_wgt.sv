@@ -1,5 +1,3 @@
-// Unit testbench of the weight store against a plain weight array and an update queue model.
-
 module tb_wgt;
 
   parameter integer H = 31;
@@ -99,7 +97,7 @@ module tb_wgt;
     int head;
     int count;
     int column[BANKS];  // age of the lane's oldest op not taken
-    // ops deferred into each lane entry, as the report names them
+    // deferred ops per lane entry
     bit deferred[BANKS][LANE][UQ];
     int deferred_row[BANKS][LANE];
     bit deferred_inc[BANKS][LANE];
@@ -116,7 +114,7 @@ module tb_wgt;
       return 1'b0;
     endfunction
 
-    // queue entry of the oldest op deferred into a lane entry, or -1
+    // oldest deferred op per entry
     function int slot_first(int j, int e);
       for (int age = 0; age < count; age++) if (deferred[j][e][entry_at(age)]) return entry_at(age);
       return -1;
@@ -159,8 +157,6 @@ module tb_wgt;
   endclass
 
   // PROGRAM MODEL
-  // Branch rows of a program made of loops run one after another, each with a
-  // body of a few branches and a trip count.
   class branch_stream;
     int rows[];
     int first[];
@@ -227,11 +223,11 @@ module tb_wgt;
       case (mode)
         MODE_OPPOSITE: return hot[bank][0];
         MODE_SATURATE: begin
-          // more rows than lane entries, so merged counts meet the limits too
+          // More rows than lane entries, so merged counts meet the limits too.
           return hot[(bank+$urandom_range(SATURATE_SPREAD-1))%BANKS][$urandom_range(7)];
         end
         MODE_LOOP: begin
-          // rows of the loop's sub-banks other than the loop rows, plus the loop rows
+          // rows of the loop's sub-banks
           int r;
           int s;
           r = hot[bank][$urandom_range(7)];
@@ -267,7 +263,7 @@ module tb_wgt;
           return;
         end
         MODE_PAIRS: begin
-          // every ordered pair of sub-banks, one slot and no slot in turn
+          // every ordered sub-bank pair
           pattern = n % 14;
           if (pattern < 12) begin
             valid = 2'b11;
@@ -317,10 +313,9 @@ module tb_wgt;
   endtask
 
   // ONE CYCLE
-  // Inputs change just after the rising edge; outputs are sampled at the falling
-  // edge. The op stage is a register, so it is loaded from the queue as it
-  // stands after this cycle's takes and before this cycle's pushes: an update
-  // pushed in cycle c is offered to the lanes from cycle c + 2.
+  // Inputs change just after the rising edge and outputs are sampled at the
+  // falling edge. The op stage is a register, so an update pushed in cycle c is
+  // offered to the lanes from cycle c + 2.
   task automatic step_cycle();
     bit [1:0] next_valid;
     int next_row0;
@@ -340,7 +335,7 @@ module tb_wgt;
     @(negedge clk);
     cycle++;
 
-    // prediction weights of last cycle's request
+    // weights of last cycle's request
     for (int s = 0; s < 2; s++) begin
       if (expect_valid[s]) begin
         for (int j = 0; j < BANKS; j++) begin
@@ -355,7 +350,7 @@ module tb_wgt;
       end
     end
 
-    // this cycle's request sees every op that took effect up to the last cycle
+    // reads see earlier ops
     expect_valid = pn_req_rvalid_p0;
     for (int s = 0; s < 2; s++) begin
       if (pn_req_rvalid_p0[s]) begin
@@ -363,8 +358,7 @@ module tb_wgt;
       end
     end
 
-    // wait bits name the oldest deferred op of every waiting entry, as the
-    // registers stood at the start of the cycle
+    // registered wait bits
     for (int j = 0; j < BANKS; j++) begin
       bit [UQ-1:0] expect_wait = '0;
       for (int e = 0; e < LANE; e++) begin
@@ -377,7 +371,7 @@ module tb_wgt;
              "lane %0d: wait bits %b, expected %b", j, pn_wgt_wait_q[j*UQ+:UQ], expect_wait));
     end
 
-    // takes: at once, or deferred into a lane entry
+    // takes
     for (int j = 0; j < BANKS; j++) begin
       for (int k = 0; k < 2; k++) begin
         if (pn_wgt_op_take[2*j+k]) begin
@@ -412,7 +406,7 @@ module tb_wgt;
       end
     end
 
-    // arrivals: every op deferred into the entry takes effect
+    // arrivals
     for (int j = 0; j < BANKS; j++) begin
       for (int e = 0; e < LANE; e++) begin
         if (pn_wgt_arrive[j*LANE+e]) begin
@@ -427,7 +421,7 @@ module tb_wgt;
       end
     end
 
-    // ops take effect in queue order, and each weight in commit order
+    // take-effect order
     foreach (effect_j[n]) effect_age.push_back(queue.age_of(effect_q[n]));
     for (int age = 0; age < UQ; age++) begin
       foreach (effect_j[n]) begin
@@ -456,7 +450,7 @@ module tb_wgt;
       queue.column[j] += int'(pn_wgt_op_take[2*j]) + int'(pn_wgt_op_take[2*j+1]);
     queue.free_done();
 
-    // op stage of each lane: the two oldest ops it has not taken
+    // op stage of each lane
     for (int j = 0; j < BANKS; j++) begin
       for (int k = 0; k < 2; k++) begin
         op_q = queue.entry_at(queue.column[j] + k);
@@ -467,7 +461,7 @@ module tb_wgt;
       end
     end
 
-    // commits push updates while the queue has room for two
+    // commit pushes
     offered = pushes_on ? push_rate : 0;
     if (stim.mode == MODE_PROGRAM) begin
       if (pushes_on && !pn_wgt_sweep) program_cycle(next_valid, next_row0, next_row1);
@@ -547,7 +541,7 @@ module tb_wgt;
     repeat (n) step_cycle();
   endtask
 
-  // Stops requests and pushes, then counts the cycles until every op is reported.
+  // Drain and count cycles
   task automatic drain(string what, output int cycles);
     pushes_on = 1'b0;
     requests_on = 1'b0;
@@ -583,7 +577,7 @@ module tb_wgt;
     if (sweep_cycles != SUBROWS) fail($sformatf("sweep took %0d cycles", sweep_cycles));
   endtask
 
-  // Loop nest traffic for the retire stall figure.
+  // Retire stall figure
   task automatic measure_program();
     int cycles;
     int body_max;
@@ -634,7 +628,7 @@ module tb_wgt;
       finish_test();
     end
 
-    // random ops on hot rows with random requests
+    // random ops on hot rows
     stim.mode   = MODE_RANDOM;
     requests_on = 1'b1;
     pushes_on   = 1'b1;
@@ -644,7 +638,7 @@ module tb_wgt;
     run_cycles(1000);
     drain("random", cycles);
 
-    // runs of opposite signs on one weight per bank
+    // opposite-sign runs per weight
     stim.mode = MODE_OPPOSITE;
     update_n = 0;
     requests_on = 1'b1;
@@ -653,7 +647,7 @@ module tb_wgt;
     run_cycles(1500);
     drain("opposite", cycles);
 
-    // saturation at both ends, pushed further
+    // saturation at both ends
     stim.mode = MODE_SATURATE;
     update_n = 0;
     requests_on = 1'b1;
@@ -671,7 +665,7 @@ module tb_wgt;
     run_cycles(2000);
     drain("pairs", cycles);
 
-    // one-block loop holding two sub-banks while lanes need other rows there
+    // one-block loop on two sub-banks
     stim.mode = MODE_LOOP;
     stim.loop_row[0] = $urandom_range(NROWS - 1);
     stim.loop_row[1] = ($urandom_range(NROWS - 1) & ~3) | (((stim.loop_row[0] & 3) + 1) % 4);
