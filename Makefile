@@ -61,18 +61,17 @@ elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
 	@echo "elab clean"
 
 # SYNTHESIS
-# The full-size run adds the setup margin of syn/synth_margin.sdc.
 synth: | build/synth
 	cat syn/pn_bpu.sdc syn/synth_margin.sdc > build/synth/pn_bpu_margin.sdc
 	$(SYNTH) pn_bpu $(RTL_F) build/synth/pn_bpu_margin.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
 
 # LAYOUT
-# The laid-out configuration has every unit and both macro types, with eight
-# banks in place of 32 so that the layout stays near 100,000 cells. Sub-bank
-# depth, ring, update queue and lane are as delivered, so the P1 sum, ring
-# restore and lane op paths keep their full logic depth. pn_wgt, pn_sum and
-# pn_trn keep their hierarchy for the testbench's bound monitors.
+# The laid-out configuration has eight banks in place of 32, which keeps the
+# layout near 100,000 cells. Sub-bank depth, ring, update queue and lane are as
+# delivered, so the P1 sum, ring restore and lane op paths keep their full
+# logic depth. pn_wgt, pn_sum and pn_trn keep their hierarchy for the bound
+# monitors of the testbench.
 PNR_PARAMS := H=7 LOG2N=10 RING_W=6 UQ_W=4 LANE_W=3
 PNR_KEEP := pn_wgt pn_sum pn_trn
 PNR_DIR := build/pnr
@@ -114,10 +113,9 @@ pnr_equiv: | $(PNR_DIR)
 	$(EQCHECK_NETLIST) $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v pn_bpu $(PNR_DIR)/equiv \
 	  > $(PNR_DIR)/equiv.log 2>&1; status=$$?; tail -1 $(PNR_DIR)/equiv.log; exit $$status
 
-# Gate-level runs of the laid-out configuration's netlist, from unknown
-# register and RAM contents, with the macro models and a check that the
-# control outputs are known after reset. Shells give the kept modules the
-# parameters that the testbench and its monitors read.
+# GATE LEVEL
+# Shells give the kept modules of the netlist the parameters that the testbench
+# and its monitors read.
 pnr_gates: | $(PNR_DIR)
 	rm -rf $(PNR_DIR)/gates && mkdir -p $(PNR_DIR)/gates
 	python3 dv/gl/shells.py $(PNR_DIR)/synth/pn_bpu.v $(PNR_DIR)/gates/netlist.v \
@@ -176,9 +174,8 @@ test: $(foreach t,$(TESTS),build/test/$(t).status)
 KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 
 # FORMAL
-# Bounded checks at H=3 LOG2N=3 RING_W=3 UQ_W=2; each file states its depth.
-# The unbounded task "prove" runs in CI only where it closes in seconds; the
-# others run by hand.
+# The unbounded task "prove" runs in CI only where it closes in seconds, and
+# the others run by hand.
 FORMAL := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
 FORMAL_PROVE := sum/sum rcv/rcv csr/csr
 

@@ -27,7 +27,7 @@ export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 
 # HOOKS
-# Recovery and removal of the synchronized reset are timed once its tree is
-# built, and the final step writes the sign-off report per corner.
+# Recovery and removal of the synchronized reset are timed once placement has
+# buffered it, from clock tree synthesis on.
 export PRE_CTS_TCL          = $(PN_SYN_DIR)/pnr_time_resets.tcl
 export POST_FINAL_REPORT_TCL = $(PN_SYN_DIR)/pnr_signoff.tcl

@@ -1,15 +1,4 @@
 #!/usr/bin/env python3
-"""Print routed nets, router DRC count and worst slack per corner of a layout.
-
-Reads the sign-off report written by pnr_signoff.tcl, the router's DRC report
-and the router's log, whose last violation count must agree with the report.
-Any missing file or section, or a line it cannot read, is an error.
-With --check it also fails unless the layout passes: every net routed, no
-DRC violation, no negative setup or hold slack at any corner, and clock and
-clear pins reached through buffers and inverters alone from the clock port,
-and from the reset synchronizer, the reset port or tie cells.
-"""
-
 import argparse
 import re
 import sys
@@ -131,11 +120,14 @@ def bad_controls(clocks, clears):
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
+    parser = argparse.ArgumentParser(
+        description="Print routed nets, router DRC count and worst slack per corner of a layout.")
     parser.add_argument("reports", type=Path, help="the layout's reports folder")
     parser.add_argument("logs", type=Path, help="the layout's logs folder")
     parser.add_argument("--corners", nargs="+", default=["WC", "BC"])
-    parser.add_argument("--check", action="store_true", help="fail unless the layout passes")
+    parser.add_argument("--check", action="store_true",
+                        help="fail on an unrouted net, a DRC violation, negative slack at any corner, "
+                             "or a clock or clear pin reached through more than buffers and inverters")
     args = parser.parse_args()
 
     try:

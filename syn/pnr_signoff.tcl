@@ -1,6 +1,7 @@
 set report_file $::env(REPORTS_DIR)/6_signoff.rpt
 set block [ord::get_db_block]
 
+# CELL AND NET QUERIES
 proc physical_only {master} {
   foreach mterm [$master getMTerms] {
     if {[$mterm getSigType] ni {POWER GROUND}} {
@@ -10,7 +11,7 @@ proc physical_only {master} {
   return 1
 }
 
-# The first cell before a pin that is no buffer or inverter, or the port.
+# Clock or clear pin source
 proc control_source {iterm} {
   set net [$iterm getNet]
   while {$net ne "NULL"} {
@@ -103,6 +104,7 @@ foreach inst [$block getInsts] {
   }
 }
 
+# REPORT
 set handle [open $report_file w]
 puts $handle "== area"
 puts $handle "standard cells $cells"

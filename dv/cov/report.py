@@ -27,9 +27,6 @@ def span_lines(text, first):
 
 
 # EXCLUSIONS
-# A range line is "file first-last reason", a toggle rule is
-# "toggle word,word,.. reason" and constant bits are
-# "const file net first-[last] reason".
 ranges_out = []
 toggle_rules = []
 constants = []
@@ -78,8 +75,7 @@ def name_words(net):
 
 
 # POINTS
-# One point per source position and kind, hit when any instance hit it.
-# Toggle points are kept per net, bit and direction.
+# Hits merged over instances
 points = {}
 toggles = {}
 user = {}
@@ -138,8 +134,7 @@ for (path, number), hit in line_hit.items():
         missed["line"][path].append(number)
 
 # TOGGLE
-# The width of a net is the widest seen in any build. Nets of one or two bits
-# are flags and always count.
+# Nets of one or two bits are flags and always count.
 width = defaultdict(int)
 for path, net, bits, _ in toggles:
     indices = re.findall(r"\[(\d+)\]", bits)
@@ -155,7 +150,6 @@ for path, net in width:
             rule[2].add((path, net))
             data_nets.add((path, net))
             break
-
 
 
 def constant(path, net, bits):
@@ -207,8 +201,6 @@ def cell(pair):
 
 
 # TABLE
-# Every measure of every unit must meet the goal; a unit without points of a
-# measure has nothing to meet.
 files = sorted(set(glob.glob("rtl/*.v")).union(*(score[m].keys() for m in MEASURES)))
 print(f"{'unit':<22} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}  {'toggles':>13} {'%':>6}")
 total = {measure: [0, 0] for measure in MEASURES}

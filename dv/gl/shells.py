@@ -1,7 +1,4 @@
 #!/usr/bin/env python3
-"""Wrap the kept modules of a gate netlist in shells that carry the RTL's
-parameters, so that the testbench and its bound monitors elaborate on it."""
-
 import argparse
 import re
 import sys
@@ -48,7 +45,8 @@ def shell(name, ports, params):
 
 
 def main():
-    parser = argparse.ArgumentParser()
+    parser = argparse.ArgumentParser(
+        description="Wrap the kept modules of a gate netlist in shells that carry the RTL parameters.")
     parser.add_argument("netlist")
     parser.add_argument("out_netlist")
     parser.add_argument("out_shells")
@@ -61,7 +59,7 @@ def main():
         text = handle.read()
     headers = read_headers(text, args.module)
 
-    # Rename the definitions only: instances keep the plain name and so reach the shells.
+    # Only the definitions are renamed, so that instances reach the shells.
     for name in args.module:
         text, count = re.subn(rf"^module {name}\(", f"module {name}_gates(", text, flags=re.M)
         if count != 1:

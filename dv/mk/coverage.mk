@@ -5,13 +5,13 @@ COV_GOAL ?= 90
 COV_OPT ?= -O1
 
 # Modules are kept apart (-fno-inline) so that the lanes and RAMs share their
-# code. The generated code is built at -O1 because -Os takes a quarter hour on
-# it and -O0 runs the tests four times slower. Width warnings are waived
-# because they come only from integer arithmetic in the testbench classes and
-# checkers, and make lint holds the RTL to -Wall. The control file takes the
-# points off the testbench files, so it must come before them. Toggles are
-# counted on nets of up to 64 bits only, because Verilator 5.052 miscounts the
-# bits above 31 of wider nets and reports toggles on bits that are constant.
+# code. The generated code is built at -O1, because -Os takes a quarter hour on
+# it and -O0 runs the tests four times slower. Width warnings are waived because
+# they come only from integer arithmetic in the testbench classes and checkers,
+# and make lint holds the RTL to -Wall. The control file must come before the
+# testbench files, whose points it takes off. Toggles are counted on nets of up
+# to 64 bits only, because Verilator 5.052 miscounts the bits above 31 of wider
+# nets and reports toggles on constant bits.
 VERILATOR_COV = verilator --binary --timing --assert --timescale 1ns/1ps \
   --coverage-line --coverage-toggle --coverage-max-width 64 --coverage-user -fno-inline \
   -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC \

@@ -1,10 +1,8 @@
 # LANE SIZE SWEEP
-# make lane_sweep runs every program and threshold trace in full, and the
-# training stress run, at each lane size, and prints the retire stalls. The
-# targets are reported but not enforced (+NO_TARGETS), so a run fails only on
-# a check of the testbench. This file is read before work.mk, so the trace
-# names are listed here and checked against work.mk's lists when the sweep
-# runs.
+# Every program and threshold trace runs in full at each lane size, with the
+# training stress run. The targets are reported but not enforced (+NO_TARGETS).
+# This file is read before work.mk, so the trace names are listed here and
+# checked against the lists of work.mk when the sweep runs.
 LANE_SIZES := 1 2 3 4
 LANE_TRACES := sort hash interp matrix lz threshold_1 threshold_2 threshold_3 throughput
 LANE_TIMEOUT := 3600
@@ -12,8 +10,9 @@ LANE_TIMEOUT := 3600
 lane_test = $(if $(filter threshold_%,$(1)),threshold,$(if $(filter throughput,$(1)),throughput,program))
 
 # The stress trace has two branches in every block on a 256-block footprint,
-# so slot 0 keeps falling through while every commit trains, and its branches
-# commit 20 cycles after their block, so the ring allows two commits a cycle.
+# which keeps slot 0 falling through while every commit trains. Its branches
+# commit 20 cycles after their block, early enough for the ring to allow two
+# commits a cycle.
 STRESS_TRACE := build/traces/stress.trace
 STRESS_ARGS := +RESOLVE_DELAY=18
 
@@ -42,8 +41,6 @@ lane_sweep: $(LANE_STATUS)
 	  exit $${PIPESTATUS[0]}
 
 # LANE CELLS
-# make lane_cells synthesizes the weight store alone at each lane size, with
-# the RAMs as macros, and prints its cells and registers.
 LANE_F := rtl/pn_wgt.f
 
 build/lane_cells/%/synth.log: FORCE

@@ -1,15 +1,13 @@
 # SEEDS
-# The random tests run on their own seed in tb.mk and on the extra seeds
-# below in make test. make seeds runs seeds SEED_FIRST (1) to SEEDS of each
-# of them (make seeds SEEDS=50) and lists the failures. A failing seed stays in
-# CI_SEEDS as <test>_s<seed>_KNOWN_FAIL until it is fixed.
+# make test runs the random tests on the extra seeds below as well, and make
+# seeds runs seeds SEED_FIRST to SEEDS of each. A failing seed stays in CI_SEEDS
+# as <test>_s<seed>_KNOWN_FAIL until it is fixed.
 SEED_TESTS := random_mix random_recovery random_start random_mix_small random_recovery_small
 CI_SEEDS := 101 102 103
 SEEDS ?= 20
 SEED_FIRST ?= 1
 
-# test, seed
-# The small top takes SMALL_TOP where the Makefile defines it
+# Seeded test command
 seed_cmd = $(if $(filter random_start,$(1)),$(call SIM_RANDOM_OF,pn_bpu,$(2)),$(SIM)) -f dv/tb/tb.f --top tb_top \
   --seed $(2) $(if $(filter %_small,$(1)),$(addprefix -G,$(or $(SMALL_TOP),$(SMALL)))) +TEST=$(patsubst %_small,%,$(1))
 

@@ -19,7 +19,8 @@ $(TRACE_DIR)/%.elf: $(CASES)/%.c $(RV_RUNTIME) $(CASES)/rt.h | $(TRACE_DIR)
 $(TRACE_DIR)/%.trace: $(TRACE_DIR)/%.elf dv/scripts/trace.py
 	python3 dv/scripts/trace.py $< $@
 
-# 96 sites, 2 of them coin flips, so about 1% of branches cannot be predicted
+# Two of the 96 sites are coin flips, so about 1% of branches cannot be
+# predicted.
 $(TRACE_DIR)/threshold_%.trace: dv/scripts/gen.py | $(TRACE_DIR)
 	python3 dv/scripts/gen.py threshold --seed $* --sites 96 --inputs 2 --branches 100000 $@
 
@@ -36,8 +37,8 @@ $(TRACE_DIR):
 
 # TRACE-DRIVEN TESTS
 # make test runs the first CUT_BRANCHES branches of each program trace, one
-# threshold seed and the full throughput trace. make targets runs every trace
-# in full and prints the measured targets.
+# threshold seed and the full throughput trace. make targets runs every trace in
+# full and prints the measured targets.
 WORK_SIM = $(SIM) -f dv/tb/work/tb.f --top tb_work
 CUT_BRANCHES := 20000
 TARGET_TESTS :=
@@ -69,8 +70,7 @@ throughput_disabled_CMD = $(WORK_SIM) +TEST=throughput_disabled +TRACE=$(THROUGH
   +MAKE=build/test/throughput_disabled.status
 build/test/throughput.status build/test/throughput_disabled.status: $(THROUGHPUT_TRACE)
 
-# Every commit trains after a warm-up pass, at a 45-cycle commit latency, on
-# the whole trace and on its first CUT_BRANCHES branches
+# Training at full throughput
 TARGET_TESTS += throughput_train throughput_train_cut
 throughput_train_CMD = $(WORK_SIM) +TEST=throughput_train +TRACE=$(THROUGHPUT_TRACE) \
   +MAKE=build/test/throughput_train.status

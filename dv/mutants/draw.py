@@ -8,7 +8,7 @@ TABLE = Path(__file__).with_name("mutants.tsv")
 COLUMNS = ["id", "file", "line", "operator", "old", "new", "test", "waiver"]
 
 # OPERATORS
-# Each rewrites the first match on the line; a line qualifies if one applies.
+# First match on a line
 OPERATORS = [
     ("invert_condition", re.compile(r"\bif \((.*)\)(\s*begin)?\s*$"),
      lambda m: f"if (!({m.group(1)})){m.group(2) or ''}"),
@@ -36,7 +36,7 @@ SKIP = re.compile(
     r"default\s*:)|\$|assert|assume|cover|rst_n")
 
 
-# Reset and start values are left out: a line that only loads a constant.
+# Lines that only load a constant, such as reset values, are left out.
 CONSTANT_LOAD = re.compile(r"<=\s*(\{+[^;]*\{1'b[01]\}\}+|\d*'[bdh][\w]+|[A-Z_0-9]+)\s*;")
 
 

@@ -1,8 +1,7 @@
 #!/usr/bin/env bash
-# Usage: dv/mutants/run.sh ID
 set -euo pipefail
 
-id=$1
+id=${1:?usage: dv/mutants/run.sh ID}
 table=dv/mutants/mutants.tsv
 dir=build/mutants/$id
 status=build/mutants/$id.status
@@ -42,9 +41,9 @@ if ! (cd "$dir" && slang --quiet --ignore-unknown-modules -I rtl "$file") > "$di
 fi
 
 # PROOF
-# A row whose test is sby:<setup> is proved equivalent by that SymbiYosys
-# setup against the mutated copy, renamed <module>_mutant. The proof runs
-# every time, so a changed design cannot leave a stale result.
+# A row whose test is sby:<setup> is proved equivalent by that setup, against
+# the mutated copy renamed <module>_mutant. The proof runs every time, so that a
+# changed design cannot leave a stale result.
 if [[ $test == sby:* ]]; then
   setup=${test#sby:}
   module=$(basename "$file" .v)

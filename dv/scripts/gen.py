@@ -37,7 +37,7 @@ def threshold(args):
         bias = rng.randint(-sum(abs(w) for w in weights) // 2, sum(abs(w) for w in weights) // 2)
         rules[site] = (bias, list(zip(distances, weights)))
 
-    # history as +1 taken, -1 not taken, most recent last
+    # signed outcomes, newest last
     history = [rng.choice((-1, 1)) for _ in range(HISTORY)]
     records = []
     site = 0
@@ -59,11 +59,10 @@ def threshold(args):
 
 
 # THROUGHPUT TRACE
-# A walk over a static code image of 32-byte blocks: loops of ten to thirty
-# consecutive blocks, each run a few times. Block k holds two branches when
-# floor(3(k+1)/10) > floor(3k/10), so any ten consecutive blocks hold exactly
-# three two-branch blocks. The ring is sized for the mean rate, and a cluster
-# of two-branch blocks would stall fetch on a full ring.
+# Loops of ten to thirty consecutive 32-byte blocks each run a few times. Block
+# k holds two branches when floor(3(k+1)/10) > floor(3k/10), which spreads the
+# two-branch blocks evenly. The ring is sized for the mean rate, and a cluster
+# of them would stall fetch on a full ring.
 def throughput(args):
     rng = random.Random(args.seed)
     tenths = round(10 * args.two)

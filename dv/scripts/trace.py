@@ -36,7 +36,7 @@ def main():
     run = subprocess.Popen([args.qemu, "-one-insn-per-tb", "-d", "exec,nochain", args.elf],
                            stdout=subprocess.DEVNULL, stderr=subprocess.PIPE, text=True)
 
-    # PAIR EACH BRANCH WITH THE NEXT PC
+    # OUTCOMES FROM THE NEXT PC
     records = []
     pending = None
     insns = 0
