@@ -1,20 +1,15 @@
 #!/usr/bin/env bash
-# tools/eqcheck_netlist.sh SYNTH_DIR NETLIST TOP WORK_DIR [BUDGET_S]
-# Proves NETLIST equal to the reference that synth.tcl -reference wrote into
-# SYNTH_DIR, with its stages as hints. eqcheck refuses inputs in its working
-# folder and paths through links, so the inputs are copied one folder below.
-# The control rule is off: with it, eqcheck ends without an answer because the
-# reset synchronizer's flop has no partner of its own in the reference, so
-# glitches on clocks and clears are not looked for. The layout's sign-off
-# report checks instead that these nets hold only buffers and inverters.
 set -euo pipefail
 
-synth_dir=$1
+synth_dir=${1:?usage: tools/eqcheck_netlist.sh SYNTH_DIR NETLIST TOP WORK_DIR [BUDGET_S]}
 netlist=$2
 top=$3
 work_dir=$4
 budget=${5:-1800}
 
+# INPUTS
+# eqcheck refuses inputs in its working folder and paths through links, so the
+# inputs are copied one folder below it.
 rm -rf "$work_dir"
 mkdir -p "$work_dir/in/lib"
 work_dir=$(realpath "$work_dir")
@@ -23,7 +18,7 @@ cp "$synth_dir/reference.v" "$synth_dir/reference.v.boxes" "$work_dir/in/"
 cp "$netlist" "$work_dir/in/netlist.v"
 cp -r "$synth_dir/stages" "$work_dir/in/stages"
 
-# The cells that synthesis and layout may use, plain, with the macros.
+# Plain copies of the libraries
 lib_dir=$FLOW_HOME/platforms/asap7/lib/NLDM
 libs=()
 for group in AO INVBUF OA SEQ SIMPLE; do
@@ -42,6 +37,12 @@ for macro in fakeram_512x8 fakeregfile_32x46; do
   libs+=("'in/lib/$macro.lib'")
 done
 
+# JOB
+# The control rule is off, because under it eqcheck ends without an answer on
+# the reset synchronizer's flop, which has no partner of its own in the
+# reference. Glitches on clocks and clears then go unchecked, and the layout's
+# sign-off report checks instead that these nets hold only buffers and
+# inverters.
 cat > "$work_dir/job.yaml" <<JOB
 input_paths:
   - ['in/reference.v', 'in/reference.v.boxes']
@@ -60,6 +61,7 @@ log_file: 'eqcheck.log'
 budget_wall_s: $budget
 JOB
 
+# RUN
 cd "$work_dir"
 status=0
 eqcheck --config job.yaml || status=$?

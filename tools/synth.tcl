@@ -1,5 +1,8 @@
-# gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR [-define NAME[=VALUE]]..
-#   [-parameter NAME=VALUE].. [-keep MODULE].. [-reference] [DEFINE..]
+if {[llength $argv] < 4} {
+  error "usage: gatesyn tools/synth.tcl TOP FILE_LIST SDC OUT_DIR \[-define NAME\[=VALUE\]\].. \[-parameter NAME=VALUE\].. \[-keep MODULE\].. \[-reference\] \[DEFINE..\]"
+}
+
+# OPTIONS
 lassign $argv top file_list sdc out_dir
 set defines {}
 set parameters {}
@@ -21,7 +24,8 @@ while {[llength $words] > 0} {
 }
 
 # LIBRARIES
-# Slow corner RVT cells first, for the time unit; macros last.
+# The slow-corner cells come first, because the first library sets the time
+# unit, and the macros, whose files say ns, come last.
 set lib_dir $::env(FLOW_HOME)/platforms/asap7/lib/NLDM
 set libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
@@ -56,7 +60,7 @@ foreach define $defines { lappend read_args -define $define }
 foreach parameter $parameters { lappend read_args -parameter $parameter }
 read_rtl {*}$read_args {*}$files
 
-# Modules kept with the ports of their text, for the gate-level monitors.
+# Modules kept for monitors
 if {[llength $kept] > 0} {
   set_keep_hierarchy -in_place {*}$kept
 }

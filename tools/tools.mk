@@ -4,8 +4,8 @@ SIM = poppy sim +incdir+rtl --timescale 1ns/1ps --seed $(SIM_SEED) --stop-after-
 SIM_SEED_ARG = --seed $(1)
 SIM_RANDOM = $(SIM) --two-state=random:$(SIM_SEED) --two-state-module pn_bpu
 SIM_RANDOM_OF = $(SIM) --two-state=random:$(2) --two-state-module $(1)
-# Gate level: the kit's cell models without their timing, four-state, so that
-# registers and RAMs start unknown.
+# Gate-level runs use the kit's cell models without timing, in four states, so
+# that registers and RAMs start unknown.
 SIM_GATES_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v))
 SIM_GATES = $(SIM) -nospecify $(addprefix -v ,$(SIM_GATES_CELLS))
 
@@ -18,12 +18,11 @@ SYNTH = gatesyn tools/synth.tcl
 
 # EQUIVALENCE
 EQCHECK = eqcheck --config
-# EQCHECK_NETLIST SYNTH_DIR NETLIST TOP WORK_DIR: a netlist against the
-# reference and stages of a synth.tcl -reference run.
+# EQCHECK_NETLIST SYNTH_DIR NETLIST TOP WORK_DIR
 EQCHECK_NETLIST = tools/eqcheck_netlist.sh
 
 # LAYOUT
-# The stock OpenROAD-flow-scripts with laypnr in place of openroad.
+# Stock flow run by laypnr
 PNR_CORES ?= 4
 PNR_FLOW = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES)
