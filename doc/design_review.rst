@@ -2,11 +2,12 @@ Design review
 =============
 
 The architecture plan was reviewed before any RTL was written, by working
-concrete cases through it: operations meeting on one state, full queues, errors
-and resets in mid-operation, and the budgets recomputed. A second pass over the
-plan added rows R12 to R15. Each row below is a case that failed on the plan as
-first written, with its fix and the test or run that covers it. Test names are
-the make test names of ``make test`` (``dv/mk/*.mk``).
+concrete cases through it. The cases covered operations meeting on one state,
+full queues, errors and resets in mid-operation, and the budgets recomputed. A
+second pass over the plan added rows R12 to R15. Each row below is a case that
+failed on the plan as first written, with its fix and the test or run that
+covers it. Tests are named as in ``dv/mk/*.mk``, and run by ``make test``
+unless the row names ``make targets`` or ``make formal``.
 
 Faults found
 ------------
@@ -26,9 +27,9 @@ Faults found
        16 while two accepted commits were still to be pushed, and two updates
        were dropped after R, G and path had already moved on.
      - serious
-     - Ready comes from a credit count: free entries less the commits in T0
-       and T1, low below two credits.
-     - ``uq_full``, ``uq_full_small``, ``trn_unit`` (starved lane, queue full); bound assertion that a push never meets a full queue; bounded proof of the queue bound and exactly-once ops (``make formal``)
+     - Ready comes from a credit count, which is the free entries less the
+       commits in T0 and T1, and is low below two credits.
+     - ``uq_full``, ``uq_full_small``, ``trn_unit`` (starved lane, queue full), the bound assertion that a push never meets a full queue, and the bounded proof of the queue bound and of exactly-once ops (``make formal``)
    * - R2
      - Head and tail were 6-bit indexes. With 64 branches in flight the ring
        read empty, ready rose and the next block overwrote the two oldest live
@@ -36,7 +37,7 @@ Faults found
      - serious
      - 7-bit head and tail, liveness by age against the occupancy, rollback
        sets the occupancy to the winner's age plus one.
-     - ``ring_full_redirect``, ``ring_full_flush``, ``dual_misp`` and their small-size runs; ``trk_unit``; bound assertion that occupancy never exceeds 64
+     - ``ring_full_redirect``, ``ring_full_flush``, ``dual_misp``, ``ring_full_redirect_small``, ``dual_misp_small``, ``trk_unit``, and the bound assertion that occupancy never exceeds 64
    * - R3
      - A redirect in a cycle with no accepted request (ring full or front end
        idle) left the checkpoint unused, so the next block was predicted from
@@ -45,7 +46,7 @@ Faults found
      - At the end of the cycle after the redirect, SR and SG load the
        checkpoint, or the selected candidate when P1 holds branches, unless a
        newer redirect or a flush arrives.
-     - ``redirect_noreq`` (redirect with no request, then a block with no valid slot), ``ring_full_redirect``; the scoreboard checks the next y values and SR exactly
+     - ``redirect_noreq`` (redirect with no request, then a block with no valid slot) and ``ring_full_redirect``, with the scoreboard checking the next y values and SR
    * - R4
      - A flush together with two commits, and a request in the next cycle: SR
        loaded from the R register missed those two commits.
@@ -59,27 +60,27 @@ Faults found
        A one-block loop reading sub-bank s every cycle starved a lane whose op
        targets another row of s.
      - serious
-     - Lanes became write-back buffers: held weights take ops of either sign at
-       once, same-sign ops on a waiting weight merge, reads and writes ride
+     - Lanes became write-back buffers. Held weights take ops of either sign
+       at once, same-sign ops on a waiting weight merge, reads and writes ride
        prediction reads of the same row with forwarding, and every idle
        sub-bank can be used.
-     - ``one_block_loop`` (under the cycle watchdog), ``uq_full``, ``same_weight``, ``wgt_unit``; retire stalls on the program traces (``make targets``)
+     - ``one_block_loop`` (under the cycle watchdog), ``uq_full``, ``same_weight``, ``wgt_unit``, and the retire stalls on the program traces (``make targets``)
    * - R6
-     - Two commits of a loop queued two +1 ops on one weight with lanes up to
-       16 entries apart, so one read could return v, v+1 or v+2, and each term
-       of y could lag differently. An old-or-new rule could not check y
-       exactly.
+     - Two commits of a loop queued two +1 ops on one weight while the lanes
+       could run up to 16 update-queue entries apart, so one read could return
+       v, v+1 or v+2, and each term of y could lag differently. An old-or-new
+       rule could not check y exactly.
      - serious
      - Each op is reported as it takes effect (lane, queue entry), the
        specification states which requests see it, and a bound monitor feeds
        the report to the model.
-     - ``same_weight``, ``saturate``, ``redirect_train_row``; every test checks each y against the take-effect report
+     - ``same_weight``, ``saturate``, ``redirect_train_row``, and every test, which checks each y against the take-effect report
    * - R7
      - The plan said lanes never stall requests, but its own deadlock escape
        (full queue, then full ring) stalls fetch.
      - minor
-     - Wording fixed: that chain is the only way lane back-pressure reaches
-       fetch.
+     - The wording was fixed to state that chain as the only way lane
+       back-pressure reaches fetch.
      - ``one_block_loop``
    * - R8
      - Registered ready with the ring nearly full: a redirect frees entries but
@@ -105,7 +106,7 @@ Faults found
      - minor
      - The throughput test commits within a mean of 45 cycles and never stalls
        commit.
-     - ``throughput`` and ``throughput_disabled``
+     - ``throughput`` and ``throughput_disabled`` (``make targets``)
    * - R12
      - An unshared op costs two accesses and a lane used at most two idle
        sub-banks a cycle, so a lane completed 1.0 op a cycle, below the
@@ -115,7 +116,7 @@ Faults found
      - The write-back buffer of R5 applies ops of either sign to held weights
        without an access, takes two ops a cycle, and uses every idle
        sub-bank.
-     - ``one_block_loop``, ``uq_full``, ``wgt_unit``; retire stalls under 1% on every program trace (``make targets``)
+     - ``one_block_loop``, ``uq_full``, ``wgt_unit``, and retire stalls under 1% on every program trace (``make targets``)
    * - R13
      - A redirect that is not a conditional-branch misprediction (an indirect
        target miss or a BTB miss between branches t and t+1) had no recovery.
@@ -123,9 +124,10 @@ Faults found
        squashes the older live branches, so fetch could hang with the head
        stuck.
      - serious
-     - Squash-after port: the ring keeps a second checkpoint with the
-       predicted direction, and a squash-after of t restores it in one cycle
-       like a misprediction. With no older live branch the core uses flush.
+     - A squash-after port was added. The ring keeps a second checkpoint with
+       the predicted direction, and a squash-after of t restores it in one
+       cycle like a misprediction. With no older live branch the core uses
+       flush.
      - ``squash_after``, ``random_recovery``, ``random_recovery_small``, ``trk_unit`` (squash-after of a branch whose misprediction won)
    * - R14
      - With 63 live branches and registered ready low, a misprediction at age
@@ -134,7 +136,7 @@ Faults found
      - serious
      - In a redirect cycle ready is also high when the winner's age is at most
        RING - 3. This adds one input-to-output path, which the SDC budgets.
-     - ``ring_full_redirect``, ``ring_full_redirect_small``; the zero-bubble figure printed by every test
+     - ``ring_full_redirect``, ``ring_full_redirect_small``, and the zero-bubble figure printed by every test
    * - R15
      - The asynchronous reset was released unsynchronized. Released near a
        clock edge, units could leave reset one cycle apart and the clear sweep
@@ -142,30 +144,30 @@ Faults found
      - serious
      - A two-flop reset synchronizer with asynchronous assertion drives every
        unit. Recovery and removal are timed from its output.
-     - ``reset_midtraffic`` (reset released mid-cycle, outputs checked in both synchronizer cycles), ``random_start``; the SDC times recovery and removal from the synchronizer output
+     - ``reset_midtraffic`` (reset released mid-cycle, outputs checked in both synchronizer cycles), ``random_start``, and the layout of ``make pnr``, which times recovery and removal from the synchronizer output once its tree is built
 
 Cases that held
 ---------------
 
 These were worked through on the plan and needed no change:
 
-* the SR recurrence and candidate indexing against the paper, and y of slot 1;
+* the SR recurrence and candidate indexing against the paper, and y of slot 1
 * checkpoints for slot 0 and slot 1, and training indexes for one and two
-  commits in a cycle;
-* R advanced from prediction-time weights;
-* ring RAM write-before-read spacing, and the read ports of the parity banks;
-* the SUM_W range (32 weights of at most 128 fit in 14 bits);
-* two mispredictions in one cycle in either age order with the head wrapped;
-* resolution and commit of one branch in one cycle, and redirect plus flush;
-* enable and THETA changed in mid-traffic;
-* the P0, P1, recovery and commit timing budgets.
+  commits in a cycle
+* R advanced from prediction-time weights
+* ring RAM write-before-read spacing, and the read ports of the parity banks
+* the SUM_W range (32 weights of at most 128 fit in 14 bits)
+* two mispredictions in one cycle in either age order with the head wrapped
+* resolution and commit of one branch in one cycle, and redirect plus flush
+* enable and THETA changed in mid-traffic
+* the P0, P1, recovery and commit timing budgets
 
 Training lane redesign
 ----------------------
 
-The lane change of the microarchitecture note (shared step and settle units,
-one first-op index per waiting entry, the take and arrival report, and the
-registered op stage) was reviewed the same way, from the documents alone,
+The lane design of "Pinite-BPU microarchitecture" (shared step and settle
+units, one first-op index per waiting entry, the take and arrival report, and
+the registered op stage) was reviewed the same way, from the documents alone,
 before its RTL was merged. Rows L1 to L6 are the faults found, each shown with
 a failing case on the design as first written.
 
@@ -186,20 +188,20 @@ a failing case on the design as first written.
        the old row's data.
      - serious
      - Only a waiting entry whose read is not in flight rides a read or is
-       named by a want; only a waiting entry settles and reports arrival.
-     - ``one_block_loop``, ``wgt_unit``; checker assertions of one arrival per
-       waiting entry and per sub-bank
+       named by a want, and only a waiting entry settles and reports arrival.
+     - ``one_block_loop``, ``wgt_unit``, and the checker assertions of one
+       arrival per waiting entry and per sub-bank
    * - L2
-     - Fifteen entries dirty, entry 7 clean at +20. Op 0 steps entry 7 at
-       once while op 1 misses and replaces entry 7, so the step is lost (and
-       the mirror case with op 0 replacing op 1's entry). Two misses in one
+     - Every entry but one dirty, and that entry clean at +20. Op 0 steps it
+       at once while op 1 misses and replaces it, so the step is lost (and the
+       mirror case with op 0 replacing the entry of op 1). Two misses in one
        cycle could pick one victim.
      - serious
-     - Op 1's victim excludes the entries op 0 matches or allocates; op 1 is
-       not taken when op 0 can only replace op 1's entry; a cover fill only
-       allocates in a cycle with no op allocation.
-     - ``wgt_unit_small`` (two entries), ``uq_full_small``, ``same_weight``;
-       weight-value checker on every prediction read
+     - The victim of op 1 excludes the entries op 0 matches or allocates, op 1
+       is not taken when op 0 can only replace the entry of op 1, and a cover
+       fill allocates only in a cycle with no op allocation.
+     - ``wgt_unit_small`` (two entries), ``uq_full_small``, ``same_weight``,
+       and the weight-value checker on every prediction read
    * - L3
      - A cover fill of a row that a waiting entry already holds, or that an op
        allocates in the same cycle, puts one row in two entries, so two values
@@ -207,15 +209,15 @@ a failing case on the design as first written.
      - serious
      - Cover fill only for a row with no valid entry, in a cycle with no op
        allocation.
-     - ``one_block_loop``, ``redirect_train_row``; checker assertion of
-       distinct rows per lane
+     - ``one_block_loop``, ``redirect_train_row``, and the checker assertion
+       of distinct rows in a lane
    * - L4
      - A write-back of entry 3 (+6) in the cycle an op steps it to +7 left the
        entry clean at +7 with +6 in the sub-bank. Once replaced, a read
        returned +6.
      - serious
      - Dirty stays set when an op changes the value in the write-back cycle.
-     - ``same_weight``, ``saturate``; weight-value checker on every
+     - ``same_weight``, ``saturate``, and the weight-value checker on every
        prediction read
    * - L5
      - A cover entry (count 0) with op 0 (+1) and op 1 (-1) on its row in one
@@ -227,14 +229,18 @@ a failing case on the design as first written.
      - A per-sub-bank cover register that outlives its entry would hand the
        sub-bank to the lane while the read has no lane value.
      - minor
-     - A cover counts only while its entry holds the row with its value,
-       checked from registers every cycle.
+     - The cover is dropped in the cycle its entry is claimed for another row,
+       and is set only on an entry that holds its value and is not claimed in
+       that cycle.
      - ``one_block_loop``, ``wgt_unit``
 
-Cases that held: saturation of held and waiting weights of both signs, the
-visibility of an arrival and of an op taken at once, the freeing rule (first
-index at least the oldest entry in use, two freeings in one cycle, no early
-free, progress with a full lane), the op stage order and earliest take, the
-clear sweep, reset in mid-traffic, and the rebuilding of every op's
-take-effect cycle from the report, including an op deferred in its entry's
-arrival cycle.
+These cases held:
+
+* saturation of held and waiting weights of both signs
+* the visibility of an arrival and of an op taken at once
+* the freeing rule (first index at least the oldest entry in use, two freeings
+  in one cycle, no early free, progress with a full lane)
+* the op stage order and the earliest take
+* the clear sweep and reset in mid-traffic
+* the rebuilding of the take-effect cycle of each op from the report,
+  including an op deferred in the arrival cycle of its entry
