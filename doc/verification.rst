@@ -3,49 +3,54 @@ Pinite-BPU verification
 
 The top-level testbench drives ``pn_bpu`` through its ports from class models
 of the fetch unit and the back end, and compares every response, every
-register read and the recovered partial sums against a reference model of the
-interface specification. The model and the tests were written from the
-interface specification alone. The microarchitecture note is used only for the
-take-effect report and the observed registers listed below.
+register read and the recovered partial sums with a reference model of
+"Pinite-BPU interface specification". The model reads the design only through
+the take-effect report and the observed registers listed below. Unit
+testbenches check ``pn_sum``, ``pn_trk`` with ``pn_rcv``, ``pn_trn``,
+``pn_wgt`` and ``pn_csr`` against models of their own, and bound checkers
+carry the assertions of each unit into every test.
 
 The testbench is plain SystemVerilog classes in ``pn_tb_pkg`` with a virtual
 interface (``pn_bpu_if``) and one clocking block. It runs in the simulator
-named in ``tools/`` and also builds in Verilator 5 with ``--timing`` (for line
-coverage). Per-cycle payloads are drawn with ``$urandom`` within the legal
-ranges, because ``randomize()`` is slow in Verilator; the solver draws only
-the traffic knobs of the random tests.
+named in ``tools/README.rst`` and also builds in Verilator 5 with ``--timing``
+for coverage. Per-cycle payloads are drawn with ``$urandom`` within the legal
+ranges, because ``randomize()`` is slow in Verilator. The solver draws only the
+traffic knobs of the random tests.
 
 Structure
 ---------
 
 Every cycle the environment (``pn_env.step``) samples the ports through the
-clocking block and the bound monitors, lets the model process the cycle, lets
-the stimulus classes see what happened, and then plans and drives the inputs
-of the next cycle.
+clocking block and the bound monitors, lets the model process the cycle and
+lets the stimulus classes see what happened. It then plans and drives the
+inputs of the next cycle.
 
 ================  ==========================================================
 class             role
 ================  ==========================================================
 pn_model          reference model of the algorithm and of the port timing
-pn_scoreboard     check and error counts, cover points
-pn_fetch          fetch/BTB model: blocks of 0, 1 or 2 slots
-pn_backend        back end: resolutions, squash-afters, commits, flushes
+pn_scoreboard     checks, error counts and cover points
+pn_fetch          fetch and BTB model, blocks of 0, 1 or 2 slots
+pn_backend        back end with resolutions, squash-afters, commits, flushes
 pn_apb_driver     APB3 master, queued transfers back to back, background traffic
 pn_env            the cycle loop, reset, drain and the final report
 pn_tests          the tests, selected by ``+TEST=<name>``
 ================  ==========================================================
 
-``pn_obs_bind.sv`` binds small monitors into ``pn_wgt`` (``pn_wgt_op_done``),
-``pn_sum`` (``pn_sum_sr_q``, ``pn_sum_hist_q``) and ``pn_trn``
-(``pn_trn_r_q``, ``pn_trn_g_q``). They copy these signals into ``pn_obs_pkg``
-at the falling edge. A test fails if a monitor is not bound.
-``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags every
-protocol error of the interface specification (Protocol errors) and the APB3
+``dv/tb/pn_obs_bind.sv`` binds three small monitors. The one in ``pn_wgt``
+rebuilds, from the take and arrival report and the queue entries of the op
+stages, the set of ops that take effect in each cycle, by bank and update
+entry. The ones in ``pn_sum`` and ``pn_trn`` copy ``pn_sum_sr_q``,
+``pn_sum_hist_q``, ``pn_trn_r_q`` and ``pn_trn_g_q``. They write into
+``pn_obs_pkg`` at the falling edge, and a test fails if a monitor is not bound.
+
+``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags each protocol
+error of the interface specification (section Protocol errors) and the APB3
 handshake rules. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
 their assertions run in every top-level test. ``dv/sva/pn_bpu_inv_chk.sv`` is
 bound into ``pn_bpu`` as well and checks the invariants of the whole block
 against a shadow of its own (see Formal), so every test also runs the
-properties that the block-level proof covers.
+properties of the whole-block proofs.
 
 Reference model
 ---------------
@@ -55,58 +60,61 @@ SR and SG, R, G and path, the live branches in age order, the update queue and
 the registers. Each live branch holds its row, y, d, SR and SG before it and
 the weights of every bank it read. A cycle is processed in this order:
 
-#. APB access of the cycle: a read is compared with the register value at the
-   start of the cycle; a write to CTRL or THETA takes effect at once, so it
+#. The APB access of the cycle. A read is compared with the register value at
+   the start of the cycle. A write to CTRL or THETA takes effect at once, so it
    governs the block accepted and the commits accepted in the same cycle.
 #. The response of the cycle is compared with the block predicted in the
    previous cycle.
-#. The events of the cycle. A flush applies the cycle's commits, squashes every
-   live branch and sets SR and SG to R and G. Otherwise the oldest
+#. The events of the cycle. A flush applies the commits of the cycle, squashes
+   every live branch and sets SR and SG to R and G. Otherwise the oldest
    mispredicting live resolution or live squash-after wins (a misprediction
-   beats a squash-after of the same branch), squashes the younger branches,
+   beats a squash-after of the same branch). It squashes the younger branches,
    kills the block accepted in the previous cycle and restores SR and SG, and
    then the commits retire. Without a redirect the block accepted in the
    previous cycle is predicted.
 #. The block accepted in this cycle takes its weights from the table as it
    stands, which holds every op reported up to the previous cycle.
-#. The ops reported on ``pn_wgt_op_done`` in this cycle are applied, oldest
-   update first. The updates of the previous cycle's commits then enter the
-   queue.
-#. The counters take the events of the cycle: NPRED the slots of the response,
-   NCMT the commits and NSTALL the retire stall, NMISP the mispredicted commits
-   of the previous cycle. A counter written in this cycle is zero instead.
+#. The ops that the weight-store monitor reports for this cycle are applied,
+   oldest update first. The updates of the commits of the previous cycle then
+   enter the queue.
+#. The counters take the events of the cycle. NPRED counts the slots of the
+   response, NCMT the commits, NSTALL the retire stall and NMISP the
+   mispredicted commits of the previous cycle. A counter written in this cycle
+   is zero instead.
 
-The restore walks from R and G along every surviving live branch with the
+The restore walks from R and G along every surviving live branch, with the
 weights that branch read and the direction its path kept, and checks the
-result against the branch's own checkpoint. A commit that trains pushes one
+result against the checkpoint of the branch. A commit that trains pushes one
 update of H + 1 ops, and the n-th update since reset is entry n mod UQ. The
 update enters its entry at the end of its T1 cycle, because its first op can
-be reported in the following cycle, and the entry must be free by then. An entry is free once the take-effect report has shown every op
-of its update, so an op reported in the T1 cycle itself still frees it in time.
-The model checks each reported op against its entry: it must be pending, must
-not pass an older op on the same weight, and must come no earlier than two
-cycles after its commit. Every pushed op must be reported before the test ends.
+be reported in the following cycle, and the entry must be free by then. An
+entry is free once the report has shown every op of its update, so an op
+reported in the T1 cycle itself still frees it in time. Each reported op is
+checked against its entry. It must be pending, must not pass an older op on
+the same weight, and must come no earlier than two cycles after its commit.
+Every pushed op must be reported before the test ends.
 
 Commit ready
 ------------
 
-The specification fixes when ``pn_cmt_ready`` must be low: whenever accepting
-two more commits could overflow the update queue. Apart from the first cycle
-after the sweep it does not say when ready must be high. The model keeps the
-queue by the rules above and checks every cycle after the sweep:
+The specification fixes when ``pn_cmt_ready`` must be low, which is whenever
+accepting two more commits could overflow the update queue. Apart from the
+first cycle after the sweep it does not say when ready must be high. The model
+keeps the queue by the rules above and checks every cycle after the sweep:
 
 * Ready high in cycle c. Two commits accepted in c, both training, must find
   their entries free at the end of their T1 cycle c + 1, counting every update
   of the earlier commits and every op reported up to c + 1. A failure is an
-  overflow that the ports could really have caused, so the check is exact in
-  what it flags. It cannot see an overflow that another request stream would
+  overflow that the ports could really have caused, so the check flags only
+  real faults. It cannot see an overflow that another request stream would
   have caused by delaying a report, because it follows the reports of the run.
-* Ready low in cycle c. We require ready high when the commits of cycles c - 2
-  and c - 1, all counted as training, and two more would find their entries
-  free with the ops reported up to cycle c - 2. This is a bound, not the
-  specification. A register that takes the report of cycle c - 1 into account
-  could raise ready one cycle earlier, and the model counts such cycles as
-  ``cmt_ready_low_within_slack``. The slack is ``pn_model.cmt_ready_slack``.
+* Ready low in cycle c. We require ready high when the commits of cycles
+  c - 2 and c - 1, all counted as training, and two more would find their
+  entries free with the ops reported up to cycle c - 2. This is a bound, not
+  the specification. A register that takes the report of cycle c - 1 into
+  account could raise ready one cycle earlier, and the model counts such
+  cycles as ``cmt_ready_low_within_slack``. The slack is
+  ``pn_model.cmt_ready_slack`` (1).
 
 The cover point ``cmt_ready_on_recent_free`` counts cycles in which ready was
 high while an entry that two more commits needed had been freed in the last
@@ -115,48 +123,44 @@ three cycles, so the first check runs near its edge.
 Checks
 ------
 
-=====================================  ==================================================
-check                                  rule
-=====================================  ==================================================
-response                               valid, slot valid, taken, y, tag of every answered
-                                       slot, and hist, every cycle
-SR and SG registers                    equal to the model in every cycle whose previous
-                                       cycle had no redirect or flush, so also two cycles
-                                       after every recovery
-R and G registers                      equal to the model's R and G after the commits of
-                                       two cycles earlier
-training                               every op reported once, in order on one weight, not
-                                       before the cycle after T1, none left at the end
-update queue                           no push onto an entry with ops pending
-ring                                   no block answered with more than RING branches live
-request ready                          low in reset and the sweep; high in the first cycle
-                                       after the sweep; high when the live branches and
-                                       two for a block in P1 leave room for two more;
-                                       high in a redirect cycle whose
-                                       winner's age is at most RING - 3
-commit ready                           low in reset and the sweep; high in the first cycle
-                                       after the sweep; every cycle after it as described
-                                       under Commit ready
-reset                                  every output zero while in reset, including the two
-                                       synchronizer cycles; PREADY high outside reset
-registers                              read data and PSLVERR of every access; every
-                                       counter read exactly, by the counting cycles of
-                                       the specification; STATUS exactly when the queue
-                                       has been quiet for eight cycles
-=====================================  ==================================================
+=====================  ==================================================================
+check                  rule
+=====================  ==================================================================
+response               valid, slot valid, taken, y and tag of every answered slot, and
+                       hist, in every cycle
+SR and SG registers    equal to the model in every cycle whose previous cycle had no
+                       redirect or flush, so also two cycles after every recovery
+R and G registers      equal to the model's R and G after the commits of two cycles
+                       earlier
+training               each op reported once, in order on one weight, not before the
+                       cycle after T1, and none left at the end
+update queue           no push onto an entry with ops pending
+ring                   no block answered with more than RING branches live
+request ready          low in reset and the sweep, high in the first cycle after the
+                       sweep, high when the live branches and two for a block in P1
+                       leave room for two more, and high in a redirect cycle whose
+                       winner age is at most RING - 3
+commit ready           low in reset and the sweep, high in the first cycle after the
+                       sweep, and in later cycles as described under Commit ready
+reset                  every output zero while in reset, including the two synchronizer
+                       cycles, and PREADY high outside reset
+registers              read data and PSLVERR of every access, every counter read exactly
+                       by the counting cycles of the specification, and STATUS exactly
+                       once the queue has been quiet for eight cycles
+=====================  ==================================================================
 
 Every test ends by draining (fetch stops, every branch resolves and retires,
-every op is reported), reads all registers, and prints
-``TEST PASSED: <n> checks`` only with n > 0 and no error. Otherwise it ends with
-``$fatal``. A cycle watchdog and a no-commit watchdog end a hung test.
+every op is reported) and reads all registers. It prints
+``TEST PASSED: <n> checks`` only with n > 0 and no error, and otherwise ends
+with ``$fatal``. A cycle watchdog and a no-commit watchdog end a hung test.
 
 Recovery measurement
 --------------------
 
 On every redirect the model counts whether the front end offered the corrected
 block in the redirect cycle, whether it was accepted then, and whether it was
-answered two cycles later. A bubble is a corrected block offered in the
-redirect cycle and not accepted while the winner's age was at most RING - 3.
+answered two cycles later. A bubble is a corrected block that was offered in
+the redirect cycle and not accepted while the winner age was at most RING - 3.
 Blocks refused with a fuller ring, and corrected blocks killed by an event of
 the next cycle, are counted apart. Every test prints the figure.
 
@@ -172,22 +176,23 @@ block with ``p_corrected`` percent. A ``pn_block_source`` provides
 the back end takes the response, ``redirect(cycle, winner_tag, kept, flush)``
 and ``done()``.
 
-``pn_backend`` builds its live list from the responses and squashes it from
-the events it sees, as the specification states. A branch's outcome is the
-block's ``outcome`` when ``outcome_set`` is set (trace), else drawn with
-``p_taken`` when it is not negative, else d flipped with ``p_misp`` percent.
-It resolves after ``delay_min`` to ``delay_max`` cycles, out of order, up to
-two a cycle, and retires in order up to two a cycle once resolved, holding
-commit valid through a low ready. Directed tests use ``force_res``,
-``force_sqa_valid``, ``force_flush``, ``force_commit`` and ``stale_tag``; an
-action whose branch was squashed meanwhile is dropped and counted.
+``pn_backend`` builds its list of live branches from the responses and
+squashes it from the events it sees, as the specification states. A branch
+takes the ``outcome`` of its block when ``outcome_set`` is set (a trace). Else
+it is drawn with ``p_taken`` when that is not negative, and else it is d,
+flipped with ``p_misp`` percent. A branch resolves ``delay_min`` to
+``delay_max`` cycles after its response, out of order, up to two a cycle, and
+retires in order up to two a cycle once resolved, holding commit valid through
+a low ready. Directed tests use ``force_res``, ``force_sqa_valid``,
+``force_flush``, ``force_commit`` and ``stale_tag``. An action whose branch was
+squashed meanwhile is dropped and counted.
 
 ``pn_apb_driver`` runs its queue of transfers in order and starts the next
 setup phase in the cycle after an access phase, so transfers queued together
 run back to back (``p_gap`` draws idle cycles between them). With
 ``p_background_pm`` set it starts, in that many idle cycles per thousand, a
-burst of one to four reads of any register or a bad address, a tenth of them
-counter clears instead.
+burst of one to four reads of any register or of a bad address, a tenth of
+them counter clears instead.
 
 ``pn_env`` adds ``no_random_events()``, ``run(n)``, ``run_until_done(limit)``,
 ``drain()``, ``apb_write``, ``apb_read``, ``apb_burst`` (transfers back to
@@ -199,26 +204,17 @@ restarts. ``read_all_registers`` reads the eight registers back to back.
 Tests
 -----
 
-The tests are registered in ``dv/mk/tb.mk`` and run by ``make test``. The
-tests ``random_mix``, ``random_recovery``, ``ring_full_redirect``, ``uq_full``
-and ``dual_misp`` also run as ``*_small`` at H = 3, LOG2N = 3, RING_W = 3,
-UQ_W = 2 and LANE_W = 1, where the ring, the update queue and the lanes fill
-easily. ``random_mix_lane16`` runs ``random_mix`` with LANE_W = 4 and
-``wgt_unit_lane16`` the weight store's unit test with LANE_W = 4, so that a
-lane size other than the delivered one stays tested. Each test takes
-well under a minute. The same ``tb.f`` builds in Verilator 5 with
-``--binary --timing --assert`` and the test is then chosen with ``+TEST=``. Each directed test also requires its cover
-points, and fails if its case was never reached.
+``make test`` runs the tests of ``dv/mk/*.mk``, 69 in all. A test passes when
+its command exits 0 and its log holds a line starting ``TEST PASSED:``, within
+a wall-clock limit (``TEST_TIMEOUT``, 600 s, unless the test sets its own).
 
-The random tests (``random_mix``, ``random_recovery``, ``random_start``,
-``random_mix_small`` and ``random_recovery_small``) run on their own seed and
-on seeds 101, 102 and 103 as ``<test>_s<seed>`` (``dv/mk/seeds.mk``), which
-adds 15 runs to ``make test``. ``make seeds SEEDS=50`` runs seeds 1 to 50 of
-each of them outside CI (``SEED_FIRST`` moves the first) and lists the failing
-runs. ``random_start`` takes its
-random start state from the same seed. A seed that fails in CI is listed with
-``<test>_s<seed>_KNOWN_FAIL`` until the fault is fixed. Seeds 1 to 30 of every
-random test pass (150 runs, about 31 s of processor time each).
+The top-level tests are registered in ``dv/mk/tb.mk``. The tests
+``random_mix``, ``random_recovery``, ``ring_full_redirect``, ``uq_full`` and
+``dual_misp`` also run as ``*_small`` at H = 3, LOG2N = 3, RING_W = 3,
+UQ_W = 2 and LANE_W = 1, where the ring, the update queue and the lanes fill
+easily. ``random_mix_lane16`` runs ``random_mix`` with LANE_W = 4, so that a
+lane size other than the delivered one stays tested. Each directed test also
+requires its cover points, and fails if its case was never reached.
 
 ======================  ========================================================  =================================
 test                    stimulus                                                  required cover points
@@ -237,7 +233,7 @@ y_zero                  y = 0 after reset, then ENABLE = 0 and back             
 neg_min                 one branch alternating, THETA at its maximum, so odd      saturate_at_min,
                         banks reach -128 and d = 0 adds its complement +127       neg_of_min_weight
 theta_edge              THETA written to \|y\| or \|y\| - 1 of the next correct   train_y_equals_theta,
-                        commit, also in the commit's own cycle                    no_train_y_theta_plus_one,
+                        commit, also in the cycle of the commit                   no_train_y_theta_plus_one,
                                                                                   commit_in_theta_write_cycle
 saturate                one branch taken, not taken, then mixed, every commit     saturate_at_max,
                         training, weights pushed past both limits                 saturate_at_min, max_weight_added
@@ -251,9 +247,9 @@ redirect_flush          misprediction (and squash-after) with a flush           
 redirect_noreq          redirect with no request, then a zero-slot block          redirect_no_request,
                                                                                   zero_slot_after_redirect_no_request,
                                                                                   sr_checked_after_recovery
-ring_full_redirect      ring filled, misprediction at age <= RING - 3 (ready      redirect_ring_full,
-                        high, corrected block accepted), at RING - 3 exactly,     redirect_ring_full_accepted,
-                        and above                                                 redirect_ring_full_age_limit/over
+ring_full_redirect      ring filled, misprediction at an age of at most RING - 3  redirect_ring_full,
+                        (ready high, corrected block accepted), at RING - 3       redirect_ring_full_accepted,
+                        exactly, and above it                                     redirect_ring_full_age_limit/over
 ring_full_flush         ring full stalling fetch when a flush arrives             flush_ring_full
 flush_commit2           flush with two commits, a request next cycle              flush_with_two_commits,
                                                                                   request_after_flush
@@ -267,10 +263,9 @@ ctrl_midtraffic         ENABLE toggled and THETA rewritten in traffic           
                                                                                   predict_disabled, commit_disabled,
                                                                                   redirect_disabled
 reset_midtraffic        resets in traffic (some with every commit training),      apb_first_cycle_after_reset,
-                        after a redirect and in the sweep;
-                        APB access and request in the first cycles after reset    request_first_after_reset,
-                        and after the sweep                                       request_first_after_sweep,
-                                                                                  apb_first_cycle_after_sweep
+                        after a redirect and in the sweep, and APB accesses       request_first_after_reset,
+                        and requests in the first cycles after reset and after    request_first_after_sweep,
+                        the sweep                                                 apb_first_cycle_after_sweep
 apb_regs                reset values in the sweep, read and write, reserved       apb_bad_write, apb_bad_read,
                         bits, RO writes, PSLVERR, counters against the model,     apb_read_only_write,
                         counter writes in traffic, counter clears and reads       counter_read_quiet,
@@ -279,26 +274,109 @@ apb_regs                reset values in the sweep, read and write, reserved     
                                                                                   apb_back_to_back,
                                                                                   counter_event_lost_to_write,
                                                                                   status_read_in_sweep
-one_block_loop          a one-block loop after other rows were trained            training progress per loop
-stale_events            resolutions and squash-afters of tags not live, also      resolution_not_live,
-                        in the sweep; the checker must flag exactly those         squash_after_not_live
+one_block_loop          eight rounds of a one-block loop after other rows were    none (at least 300 updates pushed
+                        trained                                                   in each round)
+stale_events            resolutions and squash-afters of tags that are not        resolution_not_live,
+                        live, also in the sweep, which the checker must flag      squash_after_not_live
 model_selftest          hand-worked cases of the model at H = 3                   none (exact values)
 ======================  ========================================================  =================================
+
+The random tests (``random_mix``, ``random_recovery``, ``random_start``,
+``random_mix_small`` and ``random_recovery_small``) run on their own seed and
+also on seeds 101, 102 and 103 as ``<test>_s<seed>`` (``dv/mk/seeds.mk``),
+which adds 15 runs to ``make test``. ``random_start`` takes its random start
+state from the same seed. ``make seeds SEEDS=50`` runs seeds 1 to 50 of each
+of them outside CI (``SEED_FIRST`` moves the first) and lists the failing runs.
+A seed that fails in CI is listed as ``<test>_s<seed>_KNOWN_FAIL`` until the
+fault is fixed. No seed is listed at present.
+
+``make test`` also runs seven trace tests, ``trace_sort``, ``trace_hash``,
+``trace_interp``, ``trace_matrix`` and ``trace_lz`` on the first 20,000
+branches of each program, ``threshold_1`` and ``throughput`` in full. They are
+described in "Workloads and measured targets".
+
+Unit tests
+----------
+
+Each unit testbench drives the ports of its unit, checks the outputs against a
+model of its own and runs the bound checker of the unit. The testbenches of
+``pn_sum``, ``pn_trk``, ``pn_trn`` and ``pn_csr`` also fail when a scenario
+they count was never reached.
+
+==========================  ==========================================================================
+test                        what it checks
+==========================  ==========================================================================
+``sum_unit``,               ``pn_sum`` against an integer model of the recurrence, 100,000
+``sum_unit_small``          cycles with extreme weights, y steered to zero, kills, restores,
+                            flush loads and ENABLE changes, at the delivered and the small size
+``trk_unit``,               ``pn_trk`` and ``pn_rcv`` against a queue model of the ring, with
+``trk_unit_small``,         random traffic, many events a cycle, a slow back end that fills
+``trk_unit_asap7``          the ring, a full ring redirected at its oldest and youngest branch
+                            and flushed, a squash-after of a branch whose misprediction won,
+                            and a fixed-latency back end at 1.3 branches a cycle that must see
+                            no stall. The ``_small`` run is at the size of the proofs, and the
+                            ``_asap7`` run uses the register-file macro model under
+                            ``PN_ASAP7``.
+``trn_unit``,               ``pn_trn`` against its own model with a model of the lanes, in
+``trn_unit_small``          phases of random traffic, starved lanes behind a full column,
+                            ENABLE clear, THETA changes, full lanes, resets with deferred ops,
+                            and drains, at the delivered and the small size
+``wgt_unit``,               ``pn_wgt`` against a plain weight array and an update queue model,
+``wgt_unit_small``,         with random ops on hot rows, runs of opposite signs, saturation at
+``wgt_unit_random_start``,  both ends, every sub-bank pair, a one-block loop holding two
+``wgt_unit_lane16``         sub-banks, a reset in traffic and a loop-nest program. The
+                            ``_small`` run has two-entry lanes, ``_random_start`` starts from
+                            random register contents, and ``_lane16`` has sixteen-entry lanes.
+``csr``, ``csr_small``,     ``pn_csr`` against a register model, with reset values, read and
+``csr_random_start``        write, read-only registers, errors and counters, at the delivered
+                            and the small size and from random register contents
+==========================  ==========================================================================
+
+Mutants
+-------
+
+``make mutants`` runs the planted faults of ``dv/mutants/mutants.tsv``, each a
+one-line change to the RTL with the test that must catch it. ``dv/mutants/run.sh``
+copies the project into ``build/mutants/<id>``, applies the change (finding the
+line by its text when it has moved), builds it and runs the test. A mutant is
+killed when its test fails. Rows leave the table only when their line is gone,
+and later draws of ``dv/mutants/draw.py`` only add rows. The target fails
+unless every row is killed or proved equivalent, with at most two rows waived.
+
+M16 drops the commit fire from the registered outcome of a T1 commit, which
+cannot change the behaviour because the outcome is used only with the valid
+bit. Its test is a SymbiYosys proof (``dv/mutants/equiv/m16.sby``) that the
+mutated ``pn_trn`` equals the original at H = 3, LOG2N = 3, RING_W = 3 and
+UQ_W = 2, run afresh each time.
+
+Gate level
+----------
+
+``make pnr`` ends with two top-level tests, ``random_mix`` and
+``reset_midtraffic``, on the synthesized netlist of the laid-out configuration
+(H = 7), from unknown register and RAM contents. ``dv/gl/tb_gates.f`` builds
+the testbench with the protocol checker but without the unit checkers, which
+read internal signals. ``dv/gl/shells.py`` wraps the kept modules ``pn_wgt``,
+``pn_sum`` and ``pn_trn`` in shells with the parameters that the bound
+monitors read. ``dv/gl/pn_bpu_known_chk.sv`` checks that the six control
+outputs (both readies, response valid and slot valid, PREADY and PSLVERR) are
+known in every cycle after reset. The tools' lines behind these runs are in
+``tools/log_excerpts.rst``.
 
 Limits
 ------
 
-* STATUS.UQ_LEVEL is compared exactly only when the update queue has been
-  quiet for eight cycles, and only against its range otherwise, because the
-  specification gives no timing for it. The unit was seen to report two
-  entries four cycles after the last op of the queue was reported.
+* STATUS.UQ_LEVEL follows the freeing of update entries, which lags the
+  take-effect report by a few cycles, and the specification gives no timing
+  for it. It is compared exactly only when the update queue has been quiet for
+  eight cycles, and otherwise against its range.
 * Commit ready must be high only by the bound described under Commit ready,
   one cycle later than a register could manage, because the specification
   states only when it must be low.
 * No simulation reaches a counter wrap at 2^32. The proof on ``pn_csr``
   (Formal) covers it.
 * The first cycle of the power-up reset is not checked for zero outputs, nor
-  for PREADY low by ``pn_csr_chk``: with a random two-state start the
+  for PREADY low by ``pn_csr_chk``. With a random two-state start the
   synchronized reset can start low and give no falling edge before the first
   clock edge.
 * Cover points are counters printed by each test, not covergroups.
@@ -309,21 +387,23 @@ Coverage
 We measure coverage of ``rtl/*.v`` with Verilator, because the simulator
 counts none. ``make coverage`` builds the top-level testbench and the register
 unit's testbench (``dv/unit/csr/tb_pn_csr.sv``), each at the default
-parameters and at H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, with line, branch,
-toggle and user coverage. It runs every top-level test but ``model_selftest``
-on a fixed seed (27 runs at full size, ``random_mix`` on two seeds, and the
-five ``*_small`` tests) and the register unit's test three times (full size,
-full size from a random start, small size). It merges the results with
-``verilator_coverage`` and writes an annotated copy of the sources to
-``build/cov/annotated``. ``dv/cov/report.py`` then prints a table per RTL
-file, the exclusions with the points each removed, the cover properties of the
-checkers and the testbench cover points, and writes the uncovered points and
-the list of data nets to ``build/cov/missed.txt``.
+parameters and at the small size (H = 3, LOG2N = 3, RING_W = 3, UQ_W = 2, and
+LANE_W = 1 for the top level), with line, branch, toggle and user coverage. It
+runs every top-level test but ``model_selftest`` on a fixed seed (27 runs at
+full size, ``random_mix`` on two seeds, and the five ``*_small`` tests) and the
+register unit's test three times (full size, full size from a random start,
+small size). It merges the results with ``verilator_coverage`` and writes an
+annotated copy of the sources to ``build/cov/annotated``. ``dv/cov/report.py``
+then prints a table per RTL file, the exclusions with the points each removed,
+the cover properties of the checkers and the testbench cover points, and
+writes the uncovered points and the list of data nets to
+``build/cov/missed.txt``.
 
-The target fails when any unit (RTL file) is below 90 % in any of the three
+The target fails when any unit (RTL file) is below 90% in any of the three
 measures, when a measure has no points at all, or when a run fails. It runs
-four Verilator builds and 35 runs (``COV_JOBS`` of them at a time). It used 25
-minutes of processor time.
+four Verilator builds and 35 runs, ``COV_JOBS`` of them at a time. With
+``COV_JOBS=3`` it took 10 minutes of wall-clock time and 21 minutes of
+processor time.
 
 Measures
 ~~~~~~~~
@@ -344,12 +424,12 @@ Measures
 Control nets
 ~~~~~~~~~~~~
 
-A control net decides what the logic does: valids, readies, enables, kills,
+A control net decides what the logic does. Valids, readies, enables, kills,
 hits, selects, one-hot and per-entry masks, tags, pointers, counts, levels and
-states. A data net carries a value that is stored, moved or added without
-steering anything: addresses and table rows, weights, sums, history,
-checkpoints, APB and RAM data, and the event counters. Toggle coverage counts
-control nets only.
+states are control nets. A data net carries a value that is stored, moved or
+added without steering anything, such as addresses and table rows, weights,
+sums, history, checkpoints, APB and RAM data, and the event counters. Toggle
+coverage counts control nets only.
 
 The report applies this as a rule on net names. A net of three or more bits
 is a data net when a word of its own name is one of the words of a ``toggle``
@@ -360,7 +440,7 @@ data net (``row``) and ``pn_sum_live_p1`` is a control net. Nets of one or two
 bits are flags and always count. The width is the widest seen in any build.
 
 Toggles are taken on nets of up to 64 bits only (``--coverage-max-width
-64``), because Verilator 5.052 miscounts the bits above 31 of a wider net: it
+64``), because Verilator 5.052 miscounts the bits above 31 of a wider net and
 reports toggles on a bit that is tied to zero. The nets this leaves out at the
 delivered size are the weight rows, SR and R with their candidates and terms,
 the checkpoint words, the RAM arrays, and the op entry and op columns of the
@@ -372,13 +452,15 @@ Exclusions
 ``dv/cov/exclusions.txt`` holds three kinds of lines, each with its reason,
 and the report prints how many points each removed:
 
-* a line range (file, first-last line): the ``PN_ASAP7`` branches of the two
-  RAM wrappers, which simulation never builds, so they hold no points;
-* a ``toggle`` rule: the words that name data nets, one line per kind of data;
-* a ``const`` line (file, net, bits): bits of a control net that the design
-  ties to a constant, so no stimulus can toggle them. These are the upper bits
-  of the two allocation and commit counts in ``pn_trk`` (0 to 2 held at
-  pointer width) and one bit of slot b's checkpoint in ``pn_sum``.
+* A line range (file, first and last line). These are the ``PN_ASAP7``
+  branches of the two RAM wrappers, which simulation never builds, so they
+  hold no points.
+* A ``toggle`` rule, listing the words that name data nets, one line per kind
+  of data.
+* A ``const`` line (file, net, bits), naming bits of a control net that the
+  design ties to a constant, so that no stimulus can toggle them. These are
+  the upper bits of the two allocation and commit counts in ``pn_trk`` (0 to 2
+  held at pointer width) and one bit of the slot 1 checkpoint in ``pn_sum``.
 
 Holes in control nets are closed by tests, never by exclusion.
 
@@ -393,17 +475,18 @@ net. Verilator draws other random numbers than the simulator, so a seed gives
 another run there. Note that Verilator stops at the first ``$error``.
 
 The register unit's testbench drives the APB bus at the falling edge and
-samples the slave's outputs through a clocking block, so that it gives the
+samples the outputs of the slave through a clocking block, so that it gives the
 same result in both simulators. Its model snapshots the counters inside the
-model's step function, because in Verilator 5.052 a plain copy of a class
+step function of the model, because in Verilator 5.052 a plain copy of a class
 member, written after the method call that updated it in the same ``always``
 block, took the value from before the call.
 
 Results
 ~~~~~~~
 
-Results of ``make coverage``, as source lines, branch points and control-net
-toggle points hit, after the exclusions:
+These are the results of ``make coverage`` (``build/cov/report.txt``), as
+source lines, branch points and control-net toggle points hit, after the
+exclusions:
 
 =====================  ================  ================  =====================
 unit                   lines             branches          toggles
@@ -428,11 +511,10 @@ The data rules removed 17,328 toggle points on 442 nets, and the constant bits
 checkers was hit. Every test ends with the eight registers read back to back,
 and the random tests and ``apb_regs`` start transfers back to back in traffic,
 so ``c_back_to_back`` of ``pn_csr_chk`` is hit in every run. The holes left
-are bit 4 of ``pn_trn_pending_q`` (sixteen ops pending in one lane's column)
-in some lanes of ``pn_trn``, and in ``pn_wgt_lane`` bit 4 of the deferred-op
-counts (sixteen ops on one waiting weight) and the fall of the top bit of
-``pn_wgt_upper_q``. The table comes from the ``make coverage`` run of CI's
-command on a clean clone.
+are bit 4 of ``pn_trn_pending_q`` (sixteen ops pending in the column of one
+lane) in some lanes of ``pn_trn``, and in ``pn_wgt_lane`` bit 4 of the
+deferred-op counts (sixteen ops on one waiting weight) and the fall of the top
+bit of ``pn_wgt_upper_q``.
 
 Formal
 ------
@@ -441,43 +523,48 @@ Formal
 LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task ``bmc``,
 which CI runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt and
 the whole block). The unbounded task ``prove`` (``abc pdr``) runs in CI for
-sum, rcv and csr, which close within a minute, and by hand for the others. A
-small wrapper instantiates the unit, drives its inputs freely and constrains
-them only by the rules of the interface specification. The properties of sum,
-trk and wgt are also concurrent assertions in the bound checkers of those
-units, so the simulator checks them in every test at the delivered size.
+sum, rcv and csr. A small wrapper instantiates the
+unit, drives its inputs freely and constrains them only by the rules of the
+interface specification. The properties of sum, trk and wgt are also
+concurrent assertions in the bound checkers of those units, so the simulator
+checks them in every test at the delivered size.
 
 =======  ==============================================  =====  ==============  ========
 proof    property                                        depth  unbounded       bmc time
 =======  ==============================================  =====  ==============  ========
-trn      update queue bound and credits, op stage order  20     open at 5 min   90 s
+trn      update queue bound and credits, op stage order  20     by hand, open   79 s
          and data, every op taken once, queue level
          equal to freeing by take effect
-sum      y, d, both candidates of both slots and the     8      proved          4 s
+sum      y, d, both candidates of both slots and the     8      proved (4 s)    4 s
          state after the edge follow the recurrence
          from the base, which is the checkpoint after a
          redirect
-trk      the checkpoint read for a redirect winner is    16     open at 10 min  37 s
+trk      the checkpoint read for a redirect winner is    16     by hand, open   32 s
          the word written at allocation (the flipped
          state, or the kept state for a squash-after of
          an entry whose flag is clear), occupancy at
          most RING, head and next tag as specified
-wgt      a tracked weight read by a block or written     6      open at 7 min   330 s
+wgt      a tracked weight read by a block or written     6      by hand, open   281 s
          back equals its value with every op applied
          as one saturating step in the cycle the take
-         and arrival report names; wait bits name the
-         oldest deferred op
-rcv      the oldest mispredicting live resolution or     8      proved (2 s)    4 s
+         and arrival report names, and the wait bits
+         name the oldest deferred op
+rcv      the oldest mispredicting live resolution or     8      proved (1 s)    1 s
          live squash-after wins, a misprediction beats
          a squash-after of its own branch, a flush
-         beats both and clears the redirect; tags that
-         are not live are ignored; room, kill, restore
-         and flush load as specified
-csr      every counter read returns the events of the    12     proved (50 s)   21 s
+         beats both and clears the redirect, tags that
+         are not live are ignored, and room, kill,
+         restore and flush load are as specified
+csr      every counter read returns the events of the    12     proved (42 s)   20 s
          earlier cycles since the last write, modulo
          2^32, a write winning over an event of its
          cycle, with PSLVERR low
 =======  ==============================================  =====  ==============  ========
+
+The times are wall-clock times from one ``make -j3 formal`` run, which took 7
+minutes in all, including the whole-block proofs below. The ``prove`` tasks of
+trn, trk and wgt are left out of ``make formal``, because they did not close
+within 5, 10 and 7 minutes when run by hand.
 
 Depth counts cycles from reset, so a depth of 16 covers reset and 15 cycles of
 traffic.
@@ -492,19 +579,19 @@ which drives every port and reads the block with the invariant checker
 test. The checker keeps a shadow of the interface specification, built from
 the ports and the listed inter-unit signals alone:
 
-* per live branch, by tag: the weights it read (``pn_wgt_w_p1``), its row
+* For each live branch, by tag, the weights it read (``pn_wgt_w_p1``), its row
   hashed from the request address, y and d as the shadow computes them, and
   the direction its surviving path carries (d, flipped once its misprediction
-  wins a redirect);
+  wins a redirect).
 * R, G and path along the commits, advanced with the outcome and the weights
-  the branch read;
-* the winner of each cycle's events by the rule of the specification, and the
-  live branches that survive it;
-* the update queue, with the H + 1 ops that each training commit pushes at the
+  the branch read.
+* The winner of the events of each cycle by the rule of the specification,
+  and the live branches that survive it.
+* The update queue, with the H + 1 ops that each training commit pushes at the
   end of its T1 cycle, decided from y, d, the outcome, and CTRL and THETA as
-  written on APB;
-* a weight table, zero after reset, that applies each op as one saturating step
-  in the cycle the take-effect report names, oldest update first.
+  written on APB.
+* A weight table, zero after reset, that applies each op as one saturating
+  step in the cycle the take-effect report names, oldest update first.
 
 The speculative state is R and G carried through every live branch with the
 weights it read and the direction its path keeps, unrolled so that SR[k] is
@@ -517,49 +604,45 @@ checks a clocked assertion one cycle late, and removes the checker's own.
 ============ =============================================== ===== ========
 proof        property                                        depth bmc time
 ============ =============================================== ===== ========
-bpu/recovery SR and SG equal the shadow in every cycle that  13    258 s
+bpu/recovery SR and SG equal the shadow in every cycle that  13    162 s
              does not follow a redirect or flush, so two
-             cycles after each recovery; every response
+             cycles after each recovery, every response
              (valid, slots, taken, y, tag, hist) is
-             predicted from that state; at most RING
-             branches live; ``pn_rcv_redirect``, its tag
-             and keep flag match the shadow's winner
-bpu/training every op taken is an op of a pushed update      13    238 s
+             predicted from that state, at most RING
+             branches are live, and ``pn_rcv_redirect``,
+             its tag and keep flag match the winner of the
+             shadow
+bpu/training every op taken is an op of a pushed update      13    65 s
              that was not taken before, with the row and
-             sign that the commit's path and G give; every
-             op that takes effect was taken and takes
-             effect once; no update is pushed onto an
+             sign that the path and G of the commit give,
+             every op that takes effect was taken and takes
+             effect once, and no update is pushed onto an
              entry with an op still pending
-bpu/weights  every weight a prediction reads, in every       13    199 s
+bpu/weights  every weight a prediction reads, in every       13    53 s
              bank and for both slots, equals the shadow
-             table, through the clear sweep
-bpu/saturate with the clear sweep cut, one tracked weight    13    66 s
+             table, through the clear sweep (see below for
+             the reach of the bound)
+bpu/saturate with the clear sweep cut, one tracked weight    13    73 s
              starts from any value and every read of it
              equals its value with each reported op applied
-             as one saturating step, so the limits are
-             reached
+             as one saturating step (see below)
 ============ =============================================== ===== ========
 
-The times are wall-clock times with the three running side by side
-(bpu/saturate is process time). They run
-with ``smtbmc`` and Bitwuzla, which was several times faster here
-than ``abc bmc3`` (13 cycles of recovery did not finish in 15 minutes with
-``abc bmc3``). No unbounded proof of the whole block was attempted, because the
-relation between the shadow and the ring RAMs is far beyond what ``abc pdr``
-finds in minutes.
+They run with ``smtbmc`` and Bitwuzla, because ``abc bmc3``, run by hand, did
+not finish 13 cycles of recovery within 15 minutes. No unbounded proof of the
+whole block was attempted, because the relation between the shadow and the
+ring RAMs is far beyond what ``abc pdr`` finds in minutes.
 
-The bound follows from the first cycles after reset: reset in cycle 0, the
+The bound follows from the first cycles after reset. Reset is in cycle 0, the
 synchronizer in cycles 1 and 2, the sweep (N/4 = 2 cycles) in cycles 3 and 4,
 and the first accepted block in cycle 5. Blocks of two branches accepted in
 cycles 5 to 8 fill the ring (eight live branches) in cycle 10, and a
 misprediction or squash-after of a full ring can win in that cycle. SR and SG
 are then checked in cycle 12. The first commit can come in cycle 8, every
 update entry is pending in cycle 11, and commit ready is low with a commit
-waiting in cycle 10. An op takes effect in cycle 10 at the earliest, and the
-weight it changed is read by a block accepted in cycle 11 and compared in
-cycle 12. A depth of 13 (cycles 0 to 12) is therefore the least that reaches a
-full ring with a recovery and a full queue. The ``cover`` task of
-``bpu/recovery`` shows each case reached, at the cycle given:
+waiting in cycle 10. A depth of 13 (cycles 0 to 12) is therefore the least
+that reaches a full ring with a recovery and a full queue. The ``cover`` task
+of ``bpu/recovery``, run by hand, shows each case reached, at the cycle given:
 
 ==============================================  =====
 case                                            cycle
@@ -573,38 +656,46 @@ commit waiting on commit ready                  10
 four update entries pending (queue full)        11
 ==============================================  =====
 
+Training reaches the table later than that. A commit in cycle 8 is pushed at
+the end of its T1 cycle 9, is in the op stage in cycle 11, and finds an empty
+lane, so its first op takes effect when the old value arrives in cycle 12. A
+block accepted in cycle 13 is the first to read the changed weight, in cycle
+14. With the sweep cut, the tracked weight of bpu/saturate is first stepped in
+cycle 11 and first read back in cycle 13. Cover statements added by hand to a
+copy of the wrapper reached these cases at those cycles and no earlier. Within
+the depth of 13, bpu/weights therefore compares only the cleared table, and
+bpu/saturate only reads of the tracked weight before any op has stepped it.
+Reads of trained and saturated weights are checked in simulation, by
+``a_weight_read_0`` and ``a_weight_read_1`` of the invariant checker and by
+the weight-value checker of ``pn_wgt_chk`` (tests ``saturate`` and
+``neg_min`` push weights past both limits).
+
 Notes on the environments:
 
-* bpu keeps the port rules with the checker's live branches: a resolution or
-  squash-after names a live branch whose response went out in an earlier
-  cycle, a branch resolves once and no two resolutions of a cycle share a tag,
-  commits carry the oldest live branches with the outcome of their resolution,
-  requests keep the slot rules, and APB follows the APB3 handshake. A branch
-  younger than a mispredicting resolution or a squash-after of the same cycle
-  is on the wrong path and does not commit in that cycle. Reset is held in
-  cycle 0 only; resets in traffic are left to simulation.
+* bpu keeps the port rules with the live branches of the checker. A
+  resolution or squash-after names a live branch whose response went out in an
+  earlier cycle, a branch resolves once and no two resolutions of a cycle
+  share a tag. Commits carry the oldest live branches with the outcome of
+  their resolution, requests keep the slot rules, and APB follows the APB3
+  handshake. A branch younger than a mispredicting resolution or a
+  squash-after of the same cycle is on the wrong path and does not commit in
+  that cycle. Reset is held in cycle 0 only, and resets in traffic are left to
+  simulation.
 * In simulation the checker also requires every pushed op to take effect
   within 96 cycles without an accepted block (``a_effect_bound``), which the
-  proof's bound cannot reach, so ``pn_bpu_formal`` leaves it out.
+  bound of the proof cannot reach, so ``pn_bpu_formal`` leaves it out.
 * The whole-block proofs take the small lane, LANE_W = 1 (two entries).
-* Weights cannot reach -128 or +127 within 13 cycles of reset, so bpu/weights
-  checks the table, the sweep and the order of the ops, and bpu/saturate cuts
-  the sweep and starts one tracked weight from any value, so its limits are
-  reached at once. At the delivered size ``a_weight_read_0`` and
-  ``a_weight_read_1`` check the limits in the tests ``saturate`` and
-  ``neg_min``, which push weights past both.
 * csr cannot preload a counter, because any write clears it. Its bounded task
-  therefore starts from a free state: the unit never sees reset, so every
-  register, the four counters included, holds any value at the start, and
-  the harness takes each counter from its first read or write. Every later
-  read must return that value plus the events since, modulo 2^32, so the wrap
-  is checked from every starting value within the depth. Its cover task, run
-  by hand, gives a trace in which a read after the wrap returns the wrapped
+  therefore starts from a free state. The unit never sees reset, so every
+  register, the four counters included, holds any value at the start, and the
+  harness takes each counter from its first read or write. Every later read
+  must return that value plus the events since, modulo 2^32, so the wrap is
+  checked from every starting value within the depth. Its cover task, run by
+  hand, gives a trace in which a read after the wrap returns the wrapped
   value. The unbounded task starts from reset with the counters at zero and
   covers every reachable state, the wrap after 2^32 events included. An event
   input counts in its own cycle (``pn_trn_ev_misp`` is already one cycle after
   the commit), and the commit and mispredict counts are at most two.
-
 * trk models the P1 register and the kill of the request pipeline, accepts a
   block only while ready would be high, and issues a redirect only for a live
   branch whose response has gone out, so no checkpoint is read in the cycle it
@@ -614,13 +705,11 @@ Notes on the environments:
   value, so the saturation limits are reached at once. The clear sweep is left
   out, which starts the table from any contents. Read data of a sub-bank is
   free in every cycle that does not follow a read.
-* The wgt bound is shallow: it covers reset and five cycles of traffic. A
-  depth of 7 did not finish within 7 minutes with Bitwuzla, and ``abc bmc3``
-  did not reach a depth of 6 within 10 minutes, on the former lane. The checker assertions
-  ``a_weight_value_0`` and ``a_weight_value_1`` (``pn_wgt_value_chk``) compare
-  every prediction read of every bank against a full table in simulation,
-  which covers the longer histories.
+* The wgt bound is shallow and covers reset and five cycles of traffic. The
+  checker assertions ``a_weight_value_0`` and ``a_weight_value_1``
+  (``pn_wgt_value_chk``) compare every prediction read of every bank with a
+  full table in simulation, which covers the longer histories.
 * rcv leaves ring head, occupancy and directions free (occupancy at most RING)
   and lets resolutions and squash-afters name tags that are not live.
-* The wgt harness reads the lane with Yosys' own Verilog front end, and the
+* The wgt harness reads the lane with the Verilog front end of Yosys, and the
   whole-block harness with ``read_slang``.
