@@ -41,28 +41,29 @@ eight-wide RV64 core. It implements the fast path-based neural predictor of
 - 64 branches in flight in a ring with one-cycle recovery from a misprediction
   or a non-branch redirect (squash-after), with no added bubble, and exception
   flush from the non-speculative sums R.
-- Two in-order commits a cycle. Training updates queue in a 16-entry update
-  queue that back-pressures retire and never drops an update. Each bank has a
-  training lane of eight weights, fed from a registered two-op stage, that
-  applies ops to held weights at once, merges ops on weights it waits for,
-  shares prediction reads and writes back on idle sub-banks.
+- Two in-order commits a cycle. Training updates wait in a 16-entry update
+  queue, which holds retire back rather than drop an update.
+- A training lane of eight weights in each bank, fed from a registered two-op
+  stage. It applies ops to held weights at once, merges ops on weights it
+  waits for, shares prediction reads and writes back on idle sub-banks.
 - APB3 registers for enable and THETA, status, and counters of predictions,
   commits, mispredictions and retire stall cycles. The C header is
   `include/pinite_bpu_regs.h`.
 - A clear sweep of the weight table after reset (256 cycles).
 
 The ports, protocol and registers are specified in `doc/interface.rst`, the
-units in `doc/microarch.rst`, the tests in `doc/verification.rst` and the
-workloads in `doc/workloads.rst`. The review of the plan is in
-`doc/design_review.rst`.
+units are described in `doc/microarch.rst`, the tests in
+`doc/verification.rst` and the workloads in `doc/workloads.rst`. The review of
+the plan is in `doc/design_review.rst`.
 
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, in about 22 minutes on eight cores. It needs
-Verilator, slang, Yosys and SymbiYosys, the team's simulator and synthesis
-tool (see `tools/README.rst`), and the Debian packages
-`gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run` installs.
+Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
+the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
+installs. The tool flow, with the tool that runs each step and its version, is
+described in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
@@ -74,8 +75,9 @@ tool (see `tools/README.rst`), and the Debian packages
 | `make coverage` | line, branch and control-net toggle coverage with Verilator |
 | `make targets` | every trace at full length, with the target figures |
 | `make synth` | full-size synthesis at 400 MHz against the ASAP7 slow corner |
-| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs of the H = 7 configuration (outside CI, about 20 minutes) |
+| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs of the H = 7 configuration (outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
+| `make traces` | the program, threshold and throughput traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
 
 The RV64 programs are traced with QEMU user mode (`qemu-riscv64`), because
@@ -86,28 +88,28 @@ built with `gcc-riscv64-unknown-elf`.
 
 All figures are at the delivered size (h = 31, 1,024 rows, 64-entry ring,
 16-entry update queue, eight-entry lanes) unless the row says otherwise. The
-trace figures come from the top-level testbench with the scoreboard checking
-every response exactly, on traces that make generates (`doc/workloads.rst`).
+trace figures come from the top-level testbench, whose scoreboard checks every
+response, on traces that make generates (`doc/workloads.rst`).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
 | Throughput | one block a cycle, no stall, 200,000 branches, 30% two-branch blocks, no redirects | 153,847 blocks in 153,847 cycles, 0 refused, with enable set (1.00 answered branches a block) and with enable clear (1.30) | `make targets` (throughput, throughput_disabled) |
-| Throughput with training | the throughput and retire-stall targets applied with every commit training, two commits a cycle, 1.3 answered branches a block | missed: first 20,000 branches, 1.19 answered a block, 2,591 refused cycles, retire stalls in 36% of cycles; full 200,000 branches, 1.00 answered a block (slot 0 turns taken), 78 refused cycles, retire stalls in 0.21% of cycles (see known issues) | `make targets` (throughput_train_cut, throughput_train) |
+| Throughput with training | the throughput and retire-stall targets applied with every commit training, two commits a cycle, 1.3 answered branches a block | missed on the first 20,000 branches (1.19 answered a block, 2,591 refused cycles, retire stalls in 36% of cycles) and on the full 200,000 branches (1.00 answered a block as slot 0 turns taken, 78 refused cycles, retire stalls in 0.21% of cycles), see known issues | `make targets` (throughput_train_cut, throughput_train) |
 | Recovery | no added bubble on any redirect | 0 bubbles in 49,176 redirects on the five program traces (the last redirect of each trace has no block left to offer), and in every top-level test | `make targets`, `make test` |
 | Retire stalls | under 1% of cycles, two commits a cycle | sort 0.000%, hash 0.000%, interp 0.000%, matrix 0.002%, lz 0.001% | `make targets` (target_*) |
 | Accuracy | at least 97% after a 10,000-branch warm-up | 98.81%, 98.92%, 98.75% on three threshold traces | `make targets` (threshold_*) |
-| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with a 250 ps setup margin and 31 ps beyond it, so every path keeps at least 281 ps; worst path from `pn_res_tag` to `pn_req_ready_p0` | `make synth` |
-| Size | | 192,231 cells, 24,335 registers, 128 fakeram_512x8, 56 fakeregfile_32x46, 52,329 um2; the weight store alone 132,887 cells (about 4,150 a lane) | `make synth`, `make lane_cells` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46): 55,149 cells after synthesis, 63,506 after layout plus 48 macros, 52.6% of a 29,229 um2 core; 65,228 of 65,228 nets routed; 0 DRC violations; setup slack 156 ps (WC) and 613 ps (BC), hold slack 72 ps (WC) and 34 ps (BC) | `make pnr` |
-| Equivalence | routed netlist equal to the RTL | proved at H = 7, without the checker's control rule (see known issues) | `make pnr` |
-| Gate level | one top-level test; control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
-| Coverage | 90% of lines and branches | 100% of lines (279) and branches (212) that Verilator instruments; 99.8% of control-net toggles (22,091 of 22,136), every unit at 99.6% or more | `make coverage` |
+| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with the 250 ps setup margin and 31 ps beyond it, so every path keeps at least 281 ps. The worst path runs from `pn_res_tag` to `pn_req_ready_p0` | `make synth` |
+| Size | | 192,231 cells, 24,335 registers, 128 fakeram_512x8 and 56 fakeregfile_32x46 in 52,329 um2. The weight store synthesized alone has 132,887 cells (about 4,150 a lane) | `make synth`, `make lane_cells` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46) with 55,149 cells after synthesis and 63,506 after layout plus 48 macros, in 52.6% of a 29,229 um2 core. 65,228 of 65,228 nets routed, 0 DRC violations, setup slack 156 ps (WC) and 613 ps (BC), hold slack 72 ps (WC) and 34 ps (BC) | `make pnr` |
+| Equivalence | routed netlist equal to the RTL | proved at H = 7, without the control rule of the checker (see known issues) | `make pnr` |
+| Gate level | one top-level test, with the control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
+| Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,091 of 22,136), with every unit at 99.6% or more | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| Formal | the invariants at h = 3, n = 8 | on the whole block, bounded at 13 cycles from reset (a full ring with a recovery, and a full queue): SR and SG after every recovery, every op taking effect exactly once, every weight read equal to a saturating shadow table, and saturation from any weight; the recovery winner select and the register counters (with the wrap at 2^32) proved unbounded; unit proofs as in `doc/verification.rst` | `make formal` |
+| Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue. SR and SG after every recovery, each op taking effect once, and weight reads against a shadow table (see known issues). The recovery winner select and the register counters, with the wrap at 2^32, proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
 
 Mispredictions per thousand branches on the program traces, beside a gshare
-model (2^14 two-bit counters, 14 bits of history), as information
-(`make targets`):
+model with 2^14 two-bit counters and 14 bits of history, are given for
+information (`make targets`):
 
 | trace | Pinite-BPU | gshare |
 |---|---|---|
@@ -117,11 +119,11 @@ model (2^14 two-bit counters, 14 bits of history), as information
 | matrix | 9.44 | 39.34 |
 | lz | 45.88 | 49.93 |
 
-`make pnr` lays out a reduced configuration with H = 7: eight banks of four
-sub-banks, so every unit and both macro types are present. Sub-bank depth,
-ring, update queue and lane are as delivered, so the P1 sum, ring restore and
-lane op paths keep their full logic depth. The full design, about 190,000
-cells, is synthesized and timed by `make synth` only.
+`make pnr` lays out a reduced configuration with H = 7, which has eight banks
+of four sub-banks, so every unit and both macro types are present. Sub-bank
+depth, ring, update queue and lane are as delivered, so the P1 sum, ring
+restore and lane op paths keep their full logic depth. The full design is
+synthesized and timed by `make synth` only.
 
 ## Known issues
 
@@ -130,49 +132,52 @@ Each line is a gap that stands today, with its reason.
 - Training at full load stalls retire. With every commit training at two
   commits a cycle and 1.3 answered branches a block, the first 20,000 branches
   of the training run stall retire in 36% of the cycles and refuse 2,591
-  request cycles (`make targets`, throughput_train_cut, which fails). The
-  lanes take about one training commit a cycle at any size (the stress run of
-  `make lane_sweep`), because each training commit brings 32 ops. The lane
-  size was chosen on the program traces and the throughput target; a run of
-  the same test by hand with sixteen-entry lanes stalled 15% of its cycles.
+  request cycles (`make targets`, throughput_train_cut, which fails). Each
+  training commit brings 32 ops, and the lanes take about one training commit
+  a cycle at any size (the stress run of `make lane_sweep`).
 - Training every commit toward its own prediction turns slot 0 of the
   two-branch blocks back to taken, so the full 200,000-branch training run
-  (throughput_train) no longer carries 1.3 answered branches a block.
+  (throughput_train, which fails) no longer carries 1.3 answered branches a
+  block.
 - Request ready stays high at a 45-cycle mean commit latency only when
   two-branch blocks are spread evenly. Runs of two-branch blocks fill the ring,
   and lz, with two branches in 84% of its blocks, sees about 2,000 refused
   cycles.
-- The program traces come from QEMU user mode, not Spike, which the package
-  registries do not serve. CI runs the first 20,000 branches of each program
-  trace, and `make targets` runs them in full.
+- The program traces come from QEMU user mode, not Spike, because the package
+  registries do not serve Spike. CI runs the first 20,000 branches of each
+  program trace, and `make targets` runs them in full.
 - Layout, equivalence and gate-level runs cover the H = 7 configuration only.
   At full size, timing is the synthesis layout estimate, and hold is not timed.
 - The 250 ps setup margin of `make synth` is a setup uncertainty in synthesis
   only. `make pnr` times the plain clock, and its worst WC setup slack is
   156 ps.
-- The equivalence proof of `make pnr` runs without the checker's control rule,
-  which stops without an answer at the reset synchronizer, so glitches on
-  clocks and clears are not looked for. The sign-off report instead checks
-  that clock and clear nets hold only buffers and inverters.
+- The equivalence proof of `make pnr` runs without the control rule of the
+  checker, which stops without an answer at the reset synchronizer, so
+  glitches on clocks and clears are not looked for. The sign-off report checks
+  instead that clock and clear nets hold only buffers and inverters.
 - Gate-level runs use a netlist that keeps `pn_wgt`, `pn_sum` and `pn_trn` as
-  modules so that the testbench's monitors bind. The unit checkers, which read
-  internal signals, do not run there. The full-size netlist has not run a
-  gate-level test.
-- Updates reach the lanes one cycle later than the queue push, through the op
-  stage. Commit ready rises one cycle later than a register could, and the
-  testbench requires it high only with one cycle of slack, because the
-  specification states only when it must be low.
-- STATUS.UQ_LEVEL has no timing in the specification. It was seen to count
-  entries four cycles after the last op took effect, and the testbench
-  compares it exactly only after eight quiet cycles.
+  modules so that the bound monitors of the testbench attach. The unit
+  checkers, which read internal signals, do not run there. The full-size
+  netlist has not run a gate-level test.
+- Commit ready rises one cycle later than a register could raise it, because
+  update entries are freed from registered take pointers and wait bits, the
+  cycle after their last op took effect. The testbench requires ready high
+  only with one cycle of slack, because the specification states only when it
+  must be low.
+- STATUS.UQ_LEVEL has no timing in the specification. It follows the freeing
+  of update entries, which lags the take-effect report by a few cycles, and
+  the testbench compares it exactly only after eight quiet cycles.
 - The mutant M16 is proved equivalent with SymbiYosys at the small size
   (h = 3, n = 8), not with eqy.
-- The whole-block proofs are bounded at 13 cycles from reset, which reaches a
-  full ring with a recovery and a full queue, not longer histories, and they
-  reset only in cycle 0 (resets in traffic are checked in simulation). The
-  proofs on pn_trk, pn_wgt_lane and pn_trn are bounded too (depths 16, 6 and
-  20), because unbounded runs did not finish within minutes. The lane proof
-  takes one lane with two entries.
+- The whole-block proofs are bounded at 13 cycles from reset and reset only in
+  cycle 0 (resets in traffic are checked in simulation). The first training op
+  takes effect in cycle 12, so no prediction read of a trained weight falls
+  within the bound, and bpu/weights checks the cleared table and bpu/saturate
+  the weights from their free start only. Reads of trained weights are checked
+  in simulation by the invariant and weight-value checkers. The proofs on
+  pn_trk, pn_wgt_lane and pn_trn are bounded too (depths 16, 6 and 20),
+  because unbounded runs did not finish within minutes. The lane proof takes
+  one lane with two entries.
 - Toggle coverage counts control nets of up to 64 bits, because Verilator
   5.052 miscounts wider nets, and leaves out data nets by a naming rule
   (`dv/cov/exclusions.txt`).
