@@ -277,8 +277,8 @@ arrive     1         old value is on the sub-bank output
 recent     1         replacement bit
 =========  ========  ==============================================
 
-A lane looks at op 0 and op 1 of its stage and compares their rows with every
-entry. Op 1 is taken only with op 0, and the rules are:
+A lane looks at op 0 and op 1 of its stage and compares their rows with all
+its entries. Op 1 is taken only with op 0, and the rules are:
 
 * An op on a held weight applies at once as a saturating step, whatever its
   sign. Two ops on one held weight in one cycle step twice, op 0 first.
@@ -341,7 +341,7 @@ another row. A lane access blocked by prediction reads of a row that has no
 valid entry in the lane loads that row into a free entry from the read itself,
 with count 0 (a cover fill), so that the row can become the cover.
 
-Two victim candidates are chosen from registers in every cycle. The first is
+Two victim candidates are chosen from registers in each cycle. The first is
 the first free entry from a rotating pointer up, preferring entries not
 recently used. The second is the last free entry before the pointer, or the
 first from the pointer when that is the first candidate. An allocating op 0

@@ -2,13 +2,13 @@ Pinite-BPU verification
 =======================
 
 The top-level testbench drives ``pn_bpu`` through its ports from class models
-of the fetch unit and the back end, and compares every response, every
-register read and the recovered partial sums with a reference model of
+of the fetch unit and the back end, and compares the responses, the register
+reads and the recovered partial sums with a reference model of
 "Pinite-BPU interface specification". The model reads the design only through
 the take-effect report and the observed registers listed below. Unit
 testbenches check ``pn_sum``, ``pn_trk`` with ``pn_rcv``, ``pn_trn``,
 ``pn_wgt`` and ``pn_csr`` against models of their own, and bound checkers
-carry the assertions of each unit into every test.
+carry the assertions of each unit into the tests.
 
 The testbench is plain SystemVerilog classes in ``pn_tb_pkg`` with a virtual
 interface (``pn_bpu_if``) and one clocking block. It runs in the simulator
@@ -20,7 +20,7 @@ traffic knobs of the random tests.
 Structure
 ---------
 
-Every cycle the environment (``pn_env.step``) samples the ports through the
+In each cycle the environment (``pn_env.step``) samples the ports through the
 clocking block and the bound monitors, lets the model process the cycle and
 lets the stimulus classes see what happened. It then plans and drives the
 inputs of the next cycle.
@@ -47,10 +47,10 @@ entry. The ones in ``pn_sum`` and ``pn_trn`` copy ``pn_sum_sr_q``,
 ``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags each protocol
 error of the interface specification (section Protocol errors) and the APB3
 handshake rules. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
-their assertions run in every top-level test. ``dv/sva/pn_bpu_inv_chk.sv`` is
+their assertions run in all top-level tests. ``dv/sva/pn_bpu_inv_chk.sv`` is
 bound into ``pn_bpu`` as well and checks the invariants of the whole block
-against a shadow of its own (see Formal), so every test also runs the
-properties of the whole-block proofs.
+against a shadow (see Formal), so the top-level tests also run the properties
+of the whole-block proofs.
 
 Reference model
 ---------------
@@ -58,7 +58,7 @@ Reference model
 The model keeps the weight table (H + 1 banks of N rows, zero after reset),
 SR and SG, R, G and path, the live branches in age order, the update queue and
 the registers. Each live branch holds its row, y, d, SR and SG before it and
-the weights of every bank it read. A cycle is processed in this order:
+the weights it read in all banks. A cycle is processed in this order:
 
 #. The APB access of the cycle. A read is compared with the register value at
    the start of the cycle. A write to CTRL or THETA takes effect at once, so it
@@ -66,14 +66,14 @@ the weights of every bank it read. A cycle is processed in this order:
 #. The response of the cycle is compared with the block predicted in the
    previous cycle.
 #. The events of the cycle. A flush applies the commits of the cycle, squashes
-   every live branch and sets SR and SG to R and G. Otherwise the oldest
+   all live branches and sets SR and SG to R and G. Otherwise the oldest
    mispredicting live resolution or live squash-after wins (a misprediction
    beats a squash-after of the same branch). It squashes the younger branches,
    kills the block accepted in the previous cycle and restores SR and SG, and
    then the commits retire. Without a redirect the block accepted in the
    previous cycle is predicted.
 #. The block accepted in this cycle takes its weights from the table as it
-   stands, which holds every op reported up to the previous cycle.
+   stands, which holds the ops reported up to the previous cycle.
 #. The ops that the weight-store monitor reports for this cycle are applied,
    oldest update first. The updates of the commits of the previous cycle then
    enter the queue.
@@ -82,17 +82,17 @@ the weights of every bank it read. A cycle is processed in this order:
    mispredicted commits of the previous cycle. A counter written in this cycle
    is zero instead.
 
-The restore walks from R and G along every surviving live branch, with the
+The restore walks from R and G along the surviving live branches, with the
 weights that branch read and the direction its path kept, and checks the
 result against the checkpoint of the branch. A commit that trains pushes one
 update of H + 1 ops, and the n-th update since reset is entry n mod UQ. The
 update enters its entry at the end of its T1 cycle, because its first op can
 be reported in the following cycle, and the entry must be free by then. An
-entry is free once the report has shown every op of its update, so an op
+entry is free once the report has shown all ops of its update, so an op
 reported in the T1 cycle itself still frees it in time. Each reported op is
 checked against its entry. It must be pending, must not pass an older op on
 the same weight, and must come no earlier than two cycles after its commit.
-Every pushed op must be reported before the test ends.
+All pushed ops must be reported before the test ends.
 
 Commit ready
 ------------
@@ -100,11 +100,11 @@ Commit ready
 The specification fixes when ``pn_cmt_ready`` must be low, which is whenever
 accepting two more commits could overflow the update queue. Apart from the
 first cycle after the sweep it does not say when ready must be high. The model
-keeps the queue by the rules above and checks every cycle after the sweep:
+keeps the queue by the rules above and checks each cycle after the sweep:
 
 * Ready high in cycle c. Two commits accepted in c, both training, must find
-  their entries free at the end of their T1 cycle c + 1, counting every update
-  of the earlier commits and every op reported up to c + 1. A failure is an
+  their entries free at the end of their T1 cycle c + 1, counting the updates
+  of the earlier commits and the ops reported up to c + 1. A failure is an
   overflow that the ports could really have caused, so the check flags only
   real faults. It cannot see an overflow that another request stream would
   have caused by delaying a report, because it follows the reports of the run.
@@ -149,20 +149,20 @@ registers              read data and PSLVERR of every access, every counter read
                        once the queue has been quiet for eight cycles
 =====================  ==================================================================
 
-Every test ends by draining (fetch stops, every branch resolves and retires,
-every op is reported) and reads all registers. It prints
+A test ends by draining (fetch stops, the branches resolve and retire, and
+the ops are reported) and reads all registers. It prints
 ``TEST PASSED: <n> checks`` only with n > 0 and no error, and otherwise ends
 with ``$fatal``. A cycle watchdog and a no-commit watchdog end a hung test.
 
 Recovery measurement
 --------------------
 
-On every redirect the model counts whether the front end offered the corrected
+On each redirect the model counts whether the front end offered the corrected
 block in the redirect cycle, whether it was accepted then, and whether it was
 answered two cycles later. A bubble is a corrected block that was offered in
 the redirect cycle and not accepted while the winner age was at most RING - 3.
 Blocks refused with a fuller ring, and corrected blocks killed by an event of
-the next cycle, are counted apart. Every test prints the figure.
+the next cycle, are counted apart. Each test prints the figure.
 
 Stimulus API
 ------------
@@ -172,7 +172,7 @@ Stimulus API
 ``use_queue`` is set, or a random block (slot mix ``slot_weight``, addresses
 from a hot pool with ``p_hot`` percent). In a redirect cycle it offers a new
 block with ``p_corrected`` percent. A ``pn_block_source`` provides
-``next(cycle, corrected)``, ``observe(sample)``, which runs every cycle before
+``next(cycle, corrected)``, ``observe(sample)``, which runs in each cycle before
 the back end takes the response, ``redirect(cycle, winner_tag, kept, flush)``
 and ``done()``.
 
@@ -360,7 +360,7 @@ read internal signals. ``dv/gl/shells.py`` wraps the kept modules ``pn_wgt``,
 ``pn_sum`` and ``pn_trn`` in shells with the parameters that the bound
 monitors read. ``dv/gl/pn_bpu_known_chk.sv`` checks that the six control
 outputs (both readies, response valid and slot valid, PREADY and PSLVERR) are
-known in every cycle after reset. The tools' lines behind these runs are in
+known in each cycle after reset. The tools' lines behind these runs are in
 ``tools/log_excerpts.rst``.
 
 Limits
@@ -507,10 +507,10 @@ total                  279/279 (100 %)   212/212 (100 %)   22091/22136 (99.8 %)
 =====================  ================  ================  =====================
 
 The data rules removed 17,328 toggle points on 442 nets, and the constant bits
-22 points. Every testbench cover point and every cover property of the
-checkers was hit. Every test ends with the eight registers read back to back,
+22 points. All testbench cover points and all cover properties of the
+checkers were hit. Each test ends with the eight registers read back to back,
 and the random tests and ``apb_regs`` start transfers back to back in traffic,
-so ``c_back_to_back`` of ``pn_csr_chk`` is hit in every run. The holes left
+so ``c_back_to_back`` of ``pn_csr_chk`` is hit in each run. The holes left
 are bit 4 of ``pn_trn_pending_q`` (sixteen ops pending in the column of one
 lane) in some lanes of ``pn_trn``, and in ``pn_wgt_lane`` bit 4 of the
 deferred-op counts (sixteen ops on one waiting weight) and the fall of the top
@@ -519,7 +519,7 @@ bit of ``pn_wgt_upper_q``.
 Formal
 ------
 
-``make formal`` runs SymbiYosys on every ``dv/formal/*/*.sby`` at H = 3,
+``make formal`` runs SymbiYosys on the files ``dv/formal/*/*.sby`` at H = 3,
 LOG2N = 3, RING_W = 3 and UQ_W = 2. Each file has a bounded task ``bmc``,
 which CI runs (with ``abc bmc3``, or with ``smtbmc`` and Bitwuzla for wgt and
 the whole block). The unbounded task ``prove`` (``abc pdr``) runs in CI for
@@ -527,7 +527,7 @@ sum, rcv and csr. A small wrapper instantiates the
 unit, drives its inputs freely and constrains them only by the rules of the
 interface specification. The properties of sum, trk and wgt are also
 concurrent assertions in the bound checkers of those units, so the simulator
-checks them in every test at the delivered size.
+checks them in the tests at the delivered size.
 
 =======  ==============================================  =====  ==============  ========
 proof    property                                        depth  unbounded       bmc time
@@ -574,9 +574,9 @@ Whole block
 
 The files in ``dv/formal/bpu`` prove the invariants on ``pn_bpu`` itself,
 with lanes, tracker, recovery and training together. They share one wrapper,
-which drives every port and reads the block with the invariant checker
-``pn_bpu_inv_chk`` bound in, the same checker that runs in every top-level
-test. The checker keeps a shadow of the interface specification, built from
+which drives all ports and reads the block with the invariant checker
+``pn_bpu_inv_chk`` bound in, the same checker that runs in the top-level
+tests. The checker keeps a shadow of the interface specification, built from
 the ports and the listed inter-unit signals alone:
 
 * For each live branch, by tag, the weights it read (``pn_wgt_w_p1``), its row
@@ -593,7 +593,7 @@ the ports and the listed inter-unit signals alone:
 * A weight table, zero after reset, that applies each op as one saturating
   step in the cycle the take-effect report names, oldest update first.
 
-The speculative state is R and G carried through every live branch with the
+The speculative state is R and G carried through the live branches with the
 weights it read and the direction its path keeps, unrolled so that SR[k] is
 R[k - m] plus the weights of the m youngest branches (for m live branches).
 The checker states its properties as conditions (``ok_*``) and asserts each
@@ -704,7 +704,7 @@ Notes on the environments:
   the wrapper. The row is symbolic, and the tracked weight starts from any
   value, so the saturation limits are reached at once. The clear sweep is left
   out, which starts the table from any contents. Read data of a sub-bank is
-  free in every cycle that does not follow a read.
+  free in each cycle that does not follow a read.
 * The wgt bound is shallow and covers reset and five cycles of traffic. The
   checker assertions ``a_weight_value_0`` and ``a_weight_value_1``
   (``pn_wgt_value_chk``) compare every prediction read of every bank with a
