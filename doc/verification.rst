@@ -618,11 +618,11 @@ bpu/training every op taken is an op of a pushed update      13    65 s
              every op that takes effect was taken and takes
              effect once, and no update is pushed onto an
              entry with an op still pending
-bpu/weights  every weight a prediction reads, in every       13    53 s
+bpu/weights  every weight a prediction reads, in every       15    272 s
              bank and for both slots, equals the shadow
-             table, through the clear sweep (see below for
-             the reach of the bound)
-bpu/saturate with the clear sweep cut, one tracked weight    13    73 s
+             table, through the clear sweep and the first
+             trained reads (see below)
+bpu/saturate with the clear sweep cut, one tracked weight    14    405 s
              starts from any value and every read of it
              equals its value with each reported op applied
              as one saturating step (see below)
@@ -662,13 +662,15 @@ lane, so its first op takes effect when the old value arrives in cycle 12. A
 block accepted in cycle 13 is the first to read the changed weight, in cycle
 14. With the sweep cut, the tracked weight of bpu/saturate is first stepped in
 cycle 11 and first read back in cycle 13. Cover statements added by hand to a
-copy of the wrapper reached these cases at those cycles and no earlier. Within
-the depth of 13, bpu/weights therefore compares only the cleared table, and
-bpu/saturate only reads of the tracked weight before any op has stepped it.
-Reads of trained and saturated weights are checked in simulation, by
-``a_weight_read_0`` and ``a_weight_read_1`` of the invariant checker and by
-the weight-value checker of ``pn_wgt_chk`` (tests ``saturate`` and
-``neg_min`` push weights past both limits).
+copy of the wrapper reached these cases at those cycles and no earlier. We
+therefore run bpu/weights to a depth of 15 (cycles 0 to 14) and bpu/saturate
+to a depth of 14 (cycles 0 to 13), so that each reaches its first read of a
+trained weight. Longer runs of training, and weights pushed to a limit by
+many ops, are checked in simulation by ``a_weight_read_0`` and
+``a_weight_read_1`` of the invariant checker and by the weight-value checker
+of ``pn_wgt_chk`` (tests ``saturate`` and ``neg_min`` push weights past both
+limits). The bmc times above were taken with other jobs running on the
+machine.
 
 Notes on the environments:
 

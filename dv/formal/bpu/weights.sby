@@ -3,7 +3,7 @@ bmc
 
 [options]
 bmc: mode bmc
-bmc: depth 13
+bmc: depth 15
 
 [engines]
 bmc: smtbmc bitwuzla

@@ -105,7 +105,7 @@ response, on traces that make generates (`doc/workloads.rst`).
 | Gate level | one top-level test, with the control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
 | Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,091 of 22,136), with every unit at 99.6% or more | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue. SR and SG after every recovery, each op taking effect once, and weight reads against a shadow table (see known issues). The recovery winner select and the register counters, with the wrap at 2^32, proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
+| Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue, for SR and SG after every recovery and each op taking effect once. Weight reads against a shadow table and saturation from any weight at 15 and 14 cycles, which reach the first read of a trained weight. The recovery winner select and the register counters, with the wrap at 2^32, proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
 
 Mispredictions per thousand branches on the program traces, beside a gshare
 model with 2^14 two-bit counters and 14 bits of history, are given for
@@ -169,15 +169,13 @@ Each line is a gap that stands today, with its reason.
   the testbench compares it exactly only after eight quiet cycles.
 - The mutant M16 is proved equivalent with SymbiYosys at the small size
   (h = 3, n = 8), not with eqy.
-- The whole-block proofs are bounded at 13 cycles from reset and reset only in
-  cycle 0 (resets in traffic are checked in simulation). The first training op
-  takes effect in cycle 12, so no prediction read of a trained weight falls
-  within the bound, and bpu/weights checks the cleared table and bpu/saturate
-  the weights from their free start only. Reads of trained weights are checked
-  in simulation by the invariant and weight-value checkers. The proofs on
-  pn_trk, pn_wgt_lane and pn_trn are bounded too (depths 16, 6 and 20),
-  because unbounded runs did not finish within minutes. The lane proof takes
-  one lane with two entries.
+- The whole-block proofs are bounded at 13 to 15 cycles from reset and reset
+  only in cycle 0 (resets in traffic are checked in simulation). Within that
+  bound the first trained weight is read once, so long runs of training and
+  weights driven to a limit by many ops are checked in simulation only. The
+  proofs on pn_trk, pn_wgt_lane and pn_trn are bounded too (depths 16, 6 and
+  20), because unbounded runs did not finish within minutes. The lane proof
+  takes one lane with two entries.
 - Toggle coverage counts control nets of up to 64 bits, because Verilator
   5.052 miscounts wider nets, and leaves out data nets by a naming rule
   (`dv/cov/exclusions.txt`).
