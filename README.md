@@ -5,6 +5,12 @@ eight-wide RV64 core. It implements the fast path-based neural predictor of
 "Fast Path-Based Neural Branch Prediction" (D. A. Jimenez, MICRO-36, sections
 3.2.2 and 3.2.3) in Verilog-2005, for one 400 MHz clock on ASAP7.
 
+This is release 1.0. Every feature listed below is built and runs in the
+tests, and no known issue corrupts a prediction, a weight or a register or
+leaves a port hung. The known issues at the end are performance findings
+under full training load and limits of the proofs, the layout and the
+gate-level runs.
+
 ```
    fetch block (P0)                                         response (P2)
         |                                                        ^
