@@ -65,7 +65,7 @@ the plan is in `doc/design_review.rst`.
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
-coverage one after another, in about 22 minutes on eight cores. It needs
+coverage one after another, in about 20 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
