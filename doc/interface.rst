@@ -1,5 +1,11 @@
-Pinite-BPU interface specification
-==================================
+Interface specification
+=======================
+
+The two blocks of this repository are specified in their own chapters. They
+share no state, and each can be used without the other.
+
+Pinite-BPU
+----------
 
 Pinite-BPU predicts the direction of up to two conditional branches in each
 fetch block of an eight-wide RV64 front end. It implements the fast path-based
@@ -14,7 +20,7 @@ cycle c when valid and ready are both high at the rising edge that ends cycle
 c. Every port is sampled and driven on the rising edge of ``clk``.
 
 Parameters
-----------
+~~~~~~~~~~
 
 The RTL is parameterized so that small configurations can be proved formally.
 These are the parameters of ``pn_bpu``, with the delivered values:
@@ -50,7 +56,7 @@ APB_DW    32       APB data
 THETA resets to floor(1.93 H + 14), which is 73 at H = 31.
 
 Ports
------
+~~~~~
 
 All ports are synchronous to ``clk``. A field with one entry per slot or per
 resolution port packs slot 1 above slot 0, so slot 0 is in the low bits.
@@ -103,7 +109,7 @@ those ports. Inputs may arrive as late as 30% of the cycle after the clock
 edge, and outputs are due by 70% of the cycle.
 
 Algorithm
----------
+~~~~~~~~~
 
 We write i(b) for the row of branch b, d(b) for its predicted direction
 (1 = taken) and o(b) for its outcome. W[r][j] is the weight of row r in bank
@@ -150,7 +156,7 @@ branch b read at its prediction, not those of the current table. After any
 committed prefix, R and G equal SR and SG recomputed along that prefix.
 
 Request and response
---------------------
+~~~~~~~~~~~~~~~~~~~~
 
 A request carries a fetch-block byte address and two slots. The PC of slot s
 is {addr[38:5], offset_s, 1'b0}. Slot 1 valid requires slot 0 valid and
@@ -192,7 +198,7 @@ branch commits or is squashed. Squashed tags are reused at once, so after a
 recovery the next branch gets the tag after the youngest surviving branch.
 
 Commit
-------
+~~~~~~
 
 Up to two commits a cycle arrive on ``pn_cmt_*`` in program order. Slot 1
 valid requires slot 0 valid, slot 0 carries the oldest live tag and slot 1 the
@@ -209,7 +215,7 @@ could overflow the queue, so no update is dropped. A cycle with
 ``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle.
 
 Training visibility
--------------------
+~~~~~~~~~~~~~~~~~~~
 
 Training ops take effect some cycles after their commit, in an order that the
 lanes of the weight store choose. Each op is reported as it takes effect, on
@@ -231,7 +237,7 @@ decides which. The scoreboard checks every y by applying each op to the model
 in the cycle the report names.
 
 Registers
----------
+~~~~~~~~~
 
 The registers sit on an APB3 slave with zero wait states. ``pn_apb_pready`` is
 low during reset and in the first cycle after it, and high in every other
@@ -295,7 +301,7 @@ write clears a counter to zero, and an increment that falls in the cycle of
 the write is lost.
 
 Recovery
---------
+~~~~~~~~
 
 Up to two resolutions arrive in a cycle on ``pn_res_*``, in any order of age.
 Each branch is resolved once, no earlier than the cycle after its response and
@@ -339,7 +345,7 @@ then leaves room for the corrected block, so a corrected block offered in the
 redirect cycle is accepted in that cycle.
 
 Flush
------
+~~~~~
 
 ``pn_flush`` in cycle t squashes every branch that has not committed by the
 end of cycle t. Commits accepted in cycle t are older than the flush and
@@ -352,7 +358,7 @@ dropped. A flush with the ring full empties the ring, and ``pn_req_ready_p0``
 is high in cycle t + 1 unless the block is in reset or the clear sweep.
 
 Reset and the clear sweep
--------------------------
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``rst_n`` asserts asynchronously. Its release is synchronized inside the block
 by two flip-flops, so the block leaves reset at the second rising edge of
@@ -371,7 +377,7 @@ reset or the sweep are ignored, because no tag is live then. The block has one
 clock domain and one reset.
 
 Meeting points
---------------
+~~~~~~~~~~~~~~
 
 Where two requests meet on one resource in one cycle, the outcome is as
 follows.
@@ -397,7 +403,7 @@ RING - 3 and the ready register low
 =========================================  ==================================================
 
 Protocol errors
----------------
+~~~~~~~~~~~~~~~
 
 The cases below break the protocol of the core. The hardware ignores a
 resolution or squash-after whose tag is not live, and its behaviour in the
@@ -409,3 +415,515 @@ other cases is undefined. Bound assertions in the testbench flag each of them.
   a commit with slot 1 valid and slot 0 not.
 * A request that breaks the slot rules.
 * A commit outcome that differs from the resolution outcome.
+
+Pinite-ITP
+----------
+
+Pinite-ITP predicts the target of the indirect jump or call that ends a fetch
+block of the same front end (a JALR that is not a return, since returns belong
+to a return stack). It follows the tagged scheme of "A 64-Kbytes ITTAGE
+indirect branch predictor" (A. Seznec, JWAC-2, 2011): a tagless base table T0
+indexed by the PC and NT tagged tables indexed with geometrically longer path
+histories, where the longest hit provides the target. The rules below are the
+block's own, simplified so that every answer is exact. The block has its own
+ports, registers and reset, and its ports follow the conventions of
+Pinite-BPU, so that one front end drives both.
+
+Cycles, transfers and edges are as in the Pinite-BPU chapter. Where the RTL
+and this chapter disagree, the chapter decides.
+
+Parameters
+~~~~~~~~~~
+
+These are the parameters of ``pn_itp``, with the delivered values. Proofs run
+at a smaller size (for example T0_W = 3, NT = 2, TAB_W = 3, RING_W = 2).
+
+========  =======  ==========================================================
+name      value    meaning
+========  =======  ==========================================================
+T0_W      9        T0 has 2^T0_W entries
+NT        4        tagged tables T1 to TNT
+TAB_W     8        each tagged table has 2^TAB_W entries, direct mapped
+RING_W    5        up to RING = 2^RING_W indirect branches in flight
+UQ_W      3        the update queue has UQ = 2^UQ_W entries
+========  =======  ==========================================================
+
+``rtl/pn_itp_params.vh`` derives or fixes these sizes:
+
+========  =======  ==========================================================
+name      value    meaning
+========  =======  ==========================================================
+SLOTS     2        resolution ports, commits a cycle
+ADDR_W    39       fetch block address
+OFS_W     4        half-word offset of the indirect branch in its 32-byte block
+PC_W      38       PC bits 38:1
+TGT_W     38       target bits 38:1
+ITAG_W    10       tag of a tagged entry
+CTR_W     2        confidence counter, 0 to 3
+CHUNK_W   8        one chunk of path history
+NCHUNK    8        chunks of path history, 2^(NT-1)
+HIST_W    64       path history, NCHUNK * CHUNK_W
+TAG_W     5        branch tag, equal to RING_W
+APB_AW    12       APB address
+APB_DW    32       APB data
+========  =======  ==========================================================
+
+Ports
+~~~~~
+
+All ports are synchronous to ``clk``. A field with one entry per resolution
+port or commit slot packs entry 1 above entry 0. Targets and PCs are carried
+as bits 38:1 of the byte address, so bit 0 of a target field is address
+bit 1.
+
+==========================  ===  ===========  ==========================================
+port                        dir  width        function
+==========================  ===  ===========  ==========================================
+clk                         in   1            core clock, 400 MHz
+rst_n                       in   1            asynchronous reset, active low
+pn_ireq_valid_p0            in   1            fetch block offered
+pn_ireq_ready_p0            out  1            fetch block accepted when valid is high
+pn_ireq_addr_p0             in   ADDR_W       fetch block byte address, bits 4:0 ignored
+pn_ireq_slot_valid_p0       in   1            the block ends in an indirect branch
+pn_ireq_slot_offset_p0      in   OFS_W        half-word offset of the indirect branch
+pn_irsp_valid_p2            out  1            response to the block accepted two cycles
+                                              earlier
+pn_irsp_slot_valid_p2       out  1            indirect branch answered
+pn_irsp_hit_p2              out  1            a table provided the target
+pn_irsp_target_p2           out  TGT_W        predicted target, bits 38:1
+pn_irsp_strong_p2           out  1            the counter of the used entry is 3
+pn_irsp_tag_p2              out  TAG_W        branch tag
+pn_ires_valid               in   SLOTS        resolution on port 1, port 0
+pn_ires_tag                 in   SLOTS*TAG_W  tag of each resolution
+pn_ires_target              in   SLOTS*TGT_W  actual target of each resolution
+pn_ires_redirect            in   SLOTS        the core redirects to the actual target
+pn_isqa_valid               in   1            squash-after
+pn_isqa_all                 in   1            squash-all form of the squash-after
+pn_isqa_tag                 in   TAG_W        the youngest indirect branch that survives
+pn_icmt_valid               in   SLOTS        commit on slot 1, slot 0
+pn_icmt_ready               out  1            both commit slots accepted when valid
+pn_icmt_tag                 in   SLOTS*TAG_W  tag of each commit
+pn_icmt_target              in   SLOTS*TGT_W  actual target of each commit
+pn_iflush                   in   1            exception flush
+pn_iapb_psel                in   1            APB3 select
+pn_iapb_penable             in   1            APB3 enable
+pn_iapb_pwrite              in   1            APB3 write
+pn_iapb_paddr               in   APB_AW       APB3 byte address
+pn_iapb_pwdata              in   APB_DW       APB3 write data
+pn_iapb_prdata              out  APB_DW       APB3 read data
+pn_iapb_pready              out  1            APB3 ready
+pn_iapb_pslverr             out  1            APB3 error
+==========================  ===  ===========  ==========================================
+
+Every output except ``pn_ireq_ready_p0`` comes straight from a register.
+``pn_ireq_ready_p0`` is the OR of a register and a term formed in the same
+cycle from ``pn_ires_*``, ``pn_isqa_*`` and ``pn_icmt_*`` (see Recovery), so
+the integrator must budget one input-to-output path from those ports. Inputs
+may arrive as late as 30% of the cycle after the clock edge, and outputs are
+due by 70% of the cycle.
+
+Path history
+~~~~~~~~~~~~
+
+The block keeps a speculative path history SPH of NCHUNK chunks c[0] to
+c[NCHUNK-1], with c[0] the newest, packed as HIST_W bits with c[i] in bits
+8i+7:8i. Every indirect branch that is answered shifts exactly one chunk into
+the history of the blocks after it on its path:
+
+* A shift by chunk n turns the history h into {h[HIST_W-9:0], n}.
+* The chunk of a branch is chunk(T) of the target T it was answered with, or
+  zero when it was answered without a hit. Once a resolution of the branch has
+  won a redirect (see Recovery), its chunk is chunk(A) of its actual target A.
+  We call the chunk a branch holds at its commit its final chunk.
+* chunk(T) is the XOR of the 8-bit fields of the 38-bit target, cut from bit 0
+  upwards, the last field zero-extended: T[7:0] ^ T[15:8] ^ T[23:16] ^
+  T[31:24] ^ {2'b00, T[37:32]}.
+
+The committed path history CPH shifts in the final chunk of every committed
+branch, in commit order. After any committed prefix of the path, CPH equals
+SPH recomputed along that prefix. SPH and CPH are zero after reset.
+
+Every block is looked up with the history after every older indirect branch on
+its path, in block order, however many cycles lie between the blocks. We call
+this history the checkpoint of the block's branch. A branch answered in cycle
+c + 1 for a block accepted in cycle c therefore sees the chunk of the branch in
+the block accepted in cycle c - 1.
+
+Lookup
+~~~~~~
+
+The PC of the branch is {addr[38:5], offset, 1'b0}, carried as the 38-bit
+value p = {addr[38:5], offset}. For a field width w, fold_w(x) is the XOR of
+the w-bit fields of x cut from bit 0 upwards, the last one zero-extended. With
+the checkpoint h = c[0..NCHUNK-1] of the branch, table k (1 to NT) uses the
+newest L_k = 2^(k-1) chunks:
+
+* T0 index: fold_T0_W(p).
+* Tk index: fold_TAB_W(p) ^ F_k(h), with F_k(h) the XOR over i < L_k of
+  rotl_TAB_W(fold_TAB_W(c[i]), i mod TAB_W).
+* Tk tag: fold_10(p >> TAB_W) ^ G_k(h), with G_k(h) the XOR over i < L_k of
+  rotl_10(c[i] zero-extended to 10 bits, 3i mod 10).
+
+Here rotl_w(x, r) rotates the w-bit value x left by r bits. Since both folds
+place each chunk by its position, a shift of the history by chunk n gives
+F_k' = fold_TAB_W(n) ^ rotl_TAB_W(F_k ^ rotl_TAB_W(fold_TAB_W(c[L_k-1]),
+L_k - 1), 1), and G_k' likewise with a step of 3 bits. At the delivered size
+fold_8(c) is c itself.
+
+A T0 entry holds valid, ctr and target. A Tk entry holds valid, tag, ctr and
+target, and each Tk entry has a usefulness bit u. An entry of Tk hits when it
+is valid and its tag equals the branch's tag for Tk. Then:
+
+* The provider is the largest k whose entry hits. With no tagged hit, the T0
+  entry is the provider when it is valid. Otherwise there is no provider.
+* When the provider is Tk, the alternate is the largest j < k whose entry hits,
+  or the T0 entry when no shorter tagged table hits and the T0 entry is valid.
+  When the provider is T0, or there is none, there is no alternate.
+* The used entry is the alternate when the provider is a tagged table, its ctr
+  is 0 and an alternate exists. Otherwise it is the provider.
+
+When CTRL.ENABLE is 1 and a provider exists, the branch is answered with a
+hit: the target is the used entry's target, strong is 1 when the used entry's
+ctr is 3, and the chunk is chunk(target). Otherwise it is answered without a
+hit: hit, target and strong are zero, the chunk is zero, and the front end
+uses its own target.
+
+Request and response
+~~~~~~~~~~~~~~~~~~~~
+
+A block accepted in cycle c is in P0 in cycle c, P1 in c + 1 and P2 in c + 2.
+Its table entries are read with the addresses of cycle c and compared in
+cycle c + 1, and its branch is allocated a tag at the end of cycle c + 1. It is
+answered in cycle c + 2 with ``pn_irsp_valid_p2`` high, unless it is killed (see
+Recovery and Flush). A killed block gets no response, no tag and shifts no
+chunk. The response has no ready. One response is given for each block that is
+not killed, in acceptance order. In the response:
+
+* ``pn_irsp_slot_valid_p2`` is the slot valid bit of the request. A block
+  without an indirect branch is accepted and answered like any other.
+* ``pn_irsp_hit_p2``, ``pn_irsp_target_p2`` and ``pn_irsp_strong_p2`` are as in
+  Lookup, and ``pn_irsp_tag_p2`` is the tag of the branch. All four are
+  undefined when the slot is not answered.
+
+Tags are allocated in order from a ring of RING entries, and the first branch
+after reset gets tag 0. A tag is live from its allocation until its branch
+commits or is squashed. Squashed tags are reused at once, so after a recovery
+the next branch gets the tag after the youngest survivor. The age of a live
+tag is its distance from the oldest live tag, 0 for the oldest.
+
+The registered part of ``pn_ireq_ready_p0`` is high in cycle c when the block is
+out of reset and the clear sweep and L + A + 1 <= RING, where L is the number of
+live tags at the start of cycle c and A is 1 when a block was accepted in cycle
+c - 1 and not killed by a flush in that cycle. A block counts as one branch
+until it is allocated, whether or not it has an indirect branch.
+
+Recovery
+~~~~~~~~
+
+Up to two resolutions arrive in a cycle on ``pn_ires_*``, in any order of age.
+Each branch is resolved at most once, no earlier than the cycle after its
+response and no later than the cycle it commits. The core sets
+``pn_ires_redirect`` when the target it followed was wrong and it refetches
+from the actual target. A resolution without redirect has no effect.
+
+``pn_isqa_valid`` tells the block that the core refetches after an instruction
+that is not a mispredicted indirect branch (a conditional misprediction, for
+example). With ``pn_isqa_all`` low, ``pn_isqa_tag`` is the youngest indirect
+branch that survives. With ``pn_isqa_all`` high the tag is ignored, and every
+live branch that does not commit in that cycle is squashed, which is the form
+to use when no older indirect branch is live.
+
+Each event of a cycle keeps a number S of survivors, counted from the oldest
+live tag at the start of the cycle:
+
+==================================================  =====================  =========
+event                                               S                      class
+==================================================  =====================  =========
+resolution with redirect of a live tag w            age(w) + 1             redirect
+squash-after of a live tag s                        age(s) + 1             squash
+squash-all                                          commits taking effect  squash
+                                                    in the cycle (0 to 2)
+==================================================  =====================  =========
+
+Resolutions and squash-afters whose tag is not live are ignored. Among the
+events of a cycle the one with the smallest S wins, and on equal S a redirect
+wins over a squash. The other events are dropped, because they concern
+squashed branches or carry no more than the winner. A flush in the same cycle
+wins over all of them.
+
+A winning event in cycle t has these effects:
+
+* Every live branch beyond the S survivors is squashed, and the next tag
+  allocated is the oldest live tag at the start of cycle t plus S, modulo
+  RING. Commits of cycle t complete.
+* The block accepted in cycle t - 1 (in P1 in cycle t) is killed.
+* The history SPH becomes the history just after the youngest survivor on the
+  corrected path. For a redirect of w with actual target A it is the
+  checkpoint of w shifted by chunk(A), and chunk(A) becomes the chunk of w. For
+  a squash-after of s it is the checkpoint of s shifted by the chunk of s. For
+  squash-all it is the history after the last committed branch, which equals
+  CPH after the commits of cycle t.
+* The block accepted in cycle t, if any, is the first block of the corrected
+  path and is looked up with that history. If no block is accepted in cycle t,
+  the next accepted block is.
+* A response in cycle t was already in flight and belongs to the squashed path.
+  It is still given, and the front end drops it.
+
+No bubble is added. In a cycle with a winning event, ``pn_ireq_ready_p0`` is
+also high when the event is a squash-all, or when S <= RING - 1 (a winner age
+of at most RING - 2), whatever its registered part says. The rollback then
+leaves room for the corrected block, so a corrected block offered in that cycle
+is accepted in it. A redirect of the youngest branch of a full ring leaves no
+room, and the wait that follows is a ring-full stall, not a bubble. This term
+is low in reset and in the clear sweep.
+
+Flush
+~~~~~
+
+``pn_iflush`` in cycle t squashes every branch that does not commit in cycle t.
+Commits of cycle t complete, and the next tag allocated is the one after the
+last committed branch. The block accepted in cycle t and the block in P1 in
+cycle t are killed. Recovery events of cycle t are dropped, and their
+corrected chunks with them. Blocks accepted from cycle t + 1 on are looked up
+with CPH as it stands after the commits of cycle t, so a flush costs one
+cycle. With the ring full, the flush empties it, and the registered part of
+``pn_ireq_ready_p0`` is high in cycle t + 1 unless the block is in reset or the
+clear sweep.
+
+History by cycle
+~~~~~~~~~~~~~~~~
+
+The rules above fix SPH at the end of every cycle t by the first of these that
+applies:
+
+1. A flush in cycle t - 1: SPH becomes CPH as it stands at the start of cycle
+   t.
+2. A flush in cycle t: SPH is of no consequence, because rule 1 applies next.
+3. A winning event in cycle t: SPH becomes the history the event names.
+4. The block in P1 in cycle t has an indirect branch and is not killed: SPH
+   shifts by the chunk of that branch.
+5. Otherwise SPH holds.
+
+A block accepted in cycle c is looked up with the value these rules give SPH at
+the end of cycle c, which is exactly its checkpoint.
+
+Commit
+~~~~~~
+
+Up to two commits a cycle arrive on ``pn_icmt_*`` in program order.
+``pn_icmt_ready`` covers both slots and comes from a register. Valid may be
+held while ready is low, and a commit transfers in a cycle with both high. A
+transferred commit takes effect as follows, and is ignored otherwise:
+
+* slot 0 when its tag is the oldest live tag;
+* slot 1 when slot 0 takes effect and its tag is the next live tag.
+
+The target of a commit must equal the actual target of its branch. A commit and
+the resolution of the same branch may fall in one cycle, and when that
+resolution wins a redirect, CPH shifts in its corrected chunk. When the two do
+not fall in one cycle, the resolution comes first.
+
+``pn_icmt_ready`` is high in cycle c when the block is out of reset and the
+clear sweep and Q + K <= UQ - 2, where Q is the number of updates in the queue
+at the start of cycle c and K the number of commits that took effect in cycle
+c - 1. A cycle with ``pn_icmt_valid[0]`` high and ``pn_icmt_ready`` low is a
+retire stall cycle.
+
+Training
+~~~~~~~~
+
+A commit that takes effect in cycle c is in T1 in cycle c + 1. If CTRL.ENABLE is
+1 in that cycle, it makes exactly one update, formed from its prediction record
+and the actual target A. The record holds the lookup of the branch as it was
+read, whatever ENABLE was: the provider, the alternate, their targets, the
+provider's ctr and its indices and tags, and whether the branch was answered
+with a hit and with which target. u bits are read when the update is applied.
+
+* A tagged provider Tk with target A counts up, saturating at 3. With another
+  target it counts down, and when its ctr is already 0 it takes target A
+  instead. The entry is written with its tag, valid set. Its u bit is set when
+  the provider's target was A and the alternate's was not (no alternate counts
+  as wrong), and cleared when the provider's target was not A and the
+  alternate's was. Otherwise u holds.
+* With no tagged provider, a valid T0 entry is trained the same way (without a
+  u bit), and an invalid T0 entry is written with valid set, ctr 0 and
+  target A.
+* When the branch was not answered with target A (no hit counts as a miss) and
+  the provider is not TNT, one entry is allocated in the shortest table Tj
+  longer than the provider (j >= 1 when the provider is T0 or none) whose u bit
+  at the branch's index is 0: valid, the branch's tag for Tj, ctr 0, target A,
+  and u 0. When every longer table has u = 1 there, those u bits are cleared
+  instead.
+
+Table contents come from the record, not from the tables, so an update writes
+back the provider entry as the branch saw it, stepped once. An update writes at
+most one entry of each table, and it is applied in one cycle.
+
+Updates enter the update queue at the end of their T1 cycle, slot 0 first. In
+every cycle the queue holds an update, the oldest one is applied and leaves at
+the end of that cycle, so the n-th update is applied in cycle
+max(c_n + 2, a_(n-1) + 1), where c_n is the cycle its commit took effect and
+a_(n-1) the cycle the update before it was applied. Its u bits are those left
+by every update applied before that cycle. A block accepted in cycle x is
+looked up with the tables as left by every update applied in cycles up to and
+including x, so a lookup and an update of one entry in one cycle see the
+update. This does not depend on the behaviour of the memories when one entry
+is read and written in one cycle.
+
+While ENABLE is 0, every branch is answered without a hit and no commit
+trains. History, tags, recovery and commits work as usual.
+
+Registers
+~~~~~~~~~
+
+The registers sit on an APB3 slave with zero wait states, which behaves as the
+Pinite-BPU slave does: ``pn_iapb_pready`` is low during reset and in the first
+cycle after it and high in every other cycle, so a transfer whose access phase
+falls in that first cycle gets one wait state. Addresses are byte addresses,
+and every register is 32 bits wide and word aligned. The C header is
+``include/pinite_itp_regs.h``.
+
+========  ======  ======  ==========  ============================================
+offset    name    access  reset       contents
+========  ======  ======  ==========  ============================================
+0x000     CTRL    RW      0x00000001  enable
+0x008     STATUS  RO      0x00000001  clear sweep and update queue state
+0x00C     CONFIG  RO      0x00035489  parameters of the configuration
+0x010     NANS    WC      0x00000000  indirect branches answered
+0x014     NHIT    WC      0x00000000  indirect branches answered with a hit
+0x018     NCMT    WC      0x00000000  commits that took effect
+0x01C     NMISP   WC      0x00000000  commits not answered with their target
+0x020     NSTALL  WC      0x00000000  retire stall cycles
+========  ======  ======  ==========  ============================================
+
+========  ======  ==========  ======  =======  ===============================================
+register  bits    field       access  reset    meaning
+========  ======  ==========  ======  =======  ===============================================
+CTRL      0       ENABLE      RW      1        answer with hits and train when 1
+STATUS    0       SWEEP_BUSY  RO      1        clear sweep in progress
+STATUS    11:8    UQ_LEVEL    RO      0        updates in the queue
+CONFIG    3:0     T0_W        RO      9        parameter T0_W
+CONFIG    7:4     TAB_W       RO      8        parameter TAB_W
+CONFIG    11:8    NT          RO      4        parameter NT
+CONFIG    15:12   RING_W      RO      5        parameter RING_W
+CONFIG    19:16   UQ_W        RO      3        parameter UQ_W
+NANS      31:0    COUNT       WC      0        responses with ``pn_irsp_slot_valid_p2``
+NHIT      31:0    COUNT       WC      0        responses with slot valid and hit
+NCMT      31:0    COUNT       WC      0        commits that took effect
+NMISP     31:0    COUNT       WC      0        of those, answered without a hit or with
+                                               another target than the commit's
+NSTALL    31:0    COUNT       WC      0        retire stall cycles
+========  ======  ==========  ======  =======  ===============================================
+
+RW is read and write, RO is read only, and WC reads the counter and clears it
+on a write of any value. The reset values are those read once the block has
+left reset, with STATUS read during the clear sweep. Bits outside these fields
+are reserved, read as zero and ignore writes. A write to STATUS or CONFIG is
+ignored without error. A transfer to any other offset, or to an address whose
+bits 1:0 are not zero, completes with ``pn_iapb_pslverr`` high, writes nothing
+and reads zero.
+
+Read data is the value at the start of the access phase. UQ_LEVEL reads Q as
+defined under Commit. A write to CTRL whose access phase is cycle a takes
+effect in cycle a + 1. It governs each block in P1 in cycle a + 1 or later and
+each commit in T1 in cycle a + 1 or later.
+
+The counters count up and wrap at 2^32. NANS and NHIT count in the response
+cycle, NCMT and NSTALL in the commit cycle, and NMISP in the T1 cycle. A write
+clears a counter to zero, and an increment that falls in the cycle of the write
+is lost.
+
+Reset and the clear sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``rst_n`` asserts asynchronously. Its release is synchronized inside the block
+by two flip-flops, so the block leaves reset at the second rising edge of
+``clk`` after ``rst_n`` rises. While in reset every output is low, the readies
+included, and no port accepts a transfer.
+
+On leaving reset the block clears every table entry to invalid and every u bit
+to 0. The tables are built of memories of at most 128 entries, which are
+cleared in parallel, so the sweep takes 2^min(max(T0_W, TAB_W), 7) cycles (128
+at the delivered size). During the sweep STATUS.SWEEP_BUSY is 1,
+``pn_ireq_ready_p0`` and ``pn_icmt_ready`` are low, and APB is served. Both
+readies rise together in the first cycle after the sweep, which is the first
+cycle in which STATUS.SWEEP_BUSY reads 0. After reset SPH and CPH are zero, no
+tag is live, the update queue is empty and the registers hold their reset
+values.
+
+Resolutions, squash-afters and commits presented during reset, during the
+sweep or after it with tags that are not live are ignored, so traffic that the
+core holds across a reset cannot corrupt the ring. A squash-all presented
+during the sweep has no effect. The block has one clock domain and one reset.
+
+Meeting points
+~~~~~~~~~~~~~~
+
+Where two requests meet on one entry, tag or register in one cycle, the
+outcome is as follows.
+
+=============================================  ==================================================
+requests                                       outcome
+=============================================  ==================================================
+two redirecting resolutions                    the smaller S wins, in either port order (equal
+                                               tags on both ports are a protocol error)
+a redirect and a squash-after of one tag       the redirect wins
+a redirect and a squash-after of other tags    the smaller S wins
+squash-all and a redirect of the youngest      the redirect wins, and CPH shifts in the
+committing branch                              corrected chunk
+squash-all and any other event                 squash-all wins
+any event and a flush                          the flush wins
+a resolution and the commit of its branch      the resolution is acted on and the commit
+                                               takes effect. A winning redirect bypasses its
+                                               chunk into CPH.
+a winning event and a new request              the request is the corrected block
+a winning event and the block in P1            the block in P1 is killed
+a flush and a new request                      the request is killed
+a lookup and an applied update on one entry    the lookup sees the update
+two updates of one entry in successive cycles  applied in queue order, each with its record's
+                                               contents and the u bits left by the first
+a commit of a tag that is not live, or out of  ignored, and not counted in NCMT
+order
+a resolution or squash-after of a tag that     ignored
+is not live
+an allocation and the commit that frees the    none, because a tag freed in cycle c is
+same ring entry                                allocated no earlier than the end of c + 1
+an APB write and a counter event               the write wins
+a winning event with S <= RING - 1 and the     ready is high in that cycle
+ready register low
+=============================================  ==================================================
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+The cases below break the protocol of the core, and the block's behaviour is
+undefined in them. Bound assertions in the testbench flag each of them.
+
+* Resolutions of one tag on both ports in one cycle, or a second resolution of
+  one branch.
+* A winning event with fewer survivors than the commits that take effect in
+  its cycle, which would squash a committing branch.
+* A commit target that differs from the actual target of a redirecting
+  resolution of the same branch.
+* A resolution or squash-after before the response of its branch.
+
+Targets
+~~~~~~~
+
+The block is built to these targets, which ``make targets`` measures:
+
+* Throughput: one block accepted every cycle with no stall over 100,000 blocks,
+  an indirect branch in 25% of them, no redirects, two commits a cycle, and a
+  mean of 45 cycles from a block's acceptance to the commit of its branch.
+* Recovery: zero added bubbles on every redirect (resolution, squash-after and
+  squash-all), counted on every one. A flush costs one cycle.
+* Retire stalls: under 1% of cycles on the program traces at two commits a
+  cycle.
+* Accuracy: at least 95% of indirect branches answered with the actual target
+  after a 10,000-branch warm-up, on synthetic interpreter traces: a fixed
+  bytecode loop of up to 256 opcodes over 16 to 32 handlers, one dispatch jump
+  per handler (threaded), and a few call sites whose target follows the last
+  dispatch target.
+
+Mispredictions per thousand indirect branches on the program traces are
+printed beside a 512-entry last-target table, as information.
