@@ -515,8 +515,9 @@ pn_iapb_pready              out  1            APB3 ready
 pn_iapb_pslverr             out  1            APB3 error
 ==========================  ===  ===========  ==========================================
 
-Every output except ``pn_ireq_ready_p0`` comes straight from a register.
-``pn_ireq_ready_p0`` is the OR of a register and a term formed in the same
+Every output except the two readies comes straight from a register.
+``pn_icmt_ready`` is the AND of two registers (the queue credits and the clear
+sweep). ``pn_ireq_ready_p0`` is the OR of a register and a term formed in the same
 cycle from ``pn_ires_*``, ``pn_isqa_*`` and ``pn_icmt_*`` (see Recovery), so
 the integrator must budget one input-to-output path from those ports. Inputs
 may arrive as late as 30% of the cycle after the clock edge, and outputs are
@@ -545,9 +546,9 @@ SPH recomputed along that prefix. SPH and CPH are zero after reset.
 
 Every block is looked up with the history after every older indirect branch on
 its path, in block order, however many cycles lie between the blocks. We call
-this history the checkpoint of the block's branch. A branch answered in cycle
-c + 1 for a block accepted in cycle c therefore sees the chunk of the branch in
-the block accepted in cycle c - 1.
+this history the checkpoint of the block's branch. A block accepted in cycle c
+therefore sees the chunk of an indirect branch in the block accepted in cycle
+c - 1.
 
 Lookup
 ~~~~~~
@@ -711,7 +712,7 @@ Commit
 ~~~~~~
 
 Up to two commits a cycle arrive on ``pn_icmt_*`` in program order.
-``pn_icmt_ready`` covers both slots and comes from a register. Valid may be
+``pn_icmt_ready`` covers both slots. Valid may be
 held while ready is low, and a commit transfers in a cycle with both high. A
 transferred commit takes effect as follows, and is ignored otherwise:
 
