@@ -31,7 +31,8 @@ set libs {}
 foreach group {AO INVBUF OA SEQ SIMPLE} {
   lappend libs {*}[lsort [glob $lib_dir/asap7sc7p5t_${group}_RVT_SS_nldm_*.lib*]]
 }
-lappend libs $lib_dir/fakeram_512x8.lib $lib_dir/fakeregfile_32x46.lib
+lappend libs $lib_dir/fakeram_512x8.lib $lib_dir/fakeregfile_32x46.lib \
+  $lib_dir/fakeregfile_128x64.lib
 foreach lib $libs {
   read_liberty $lib
 }

@@ -10,7 +10,8 @@ SIM_GATES_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 SIM_GATES = $(SIM) -nospecify $(addprefix -v ,$(SIM_GATES_CELLS))
 
 # ELABORATION CHECK
-ELAB = gatesyn lint --top pn_bpu --rules chip --no-latches
+ELAB_OF = gatesyn lint --top $(1) --rules chip --no-latches
+ELAB = $(call ELAB_OF,pn_bpu)
 ELAB_MODELS = --ours
 
 # SYNTHESIS
