@@ -671,12 +671,13 @@ A winning event in cycle t has these effects:
   It is still given, and the front end drops it.
 
 No bubble is added. In a cycle with a winning event, ``pn_ireq_ready_p0`` is
-also high when the event is a squash-all, or when S <= RING - 1 (a winner age
-of at most RING - 2), whatever its registered part says. The rollback then
+also high when S - K <= RING - 1, where K is the number of commits taking
+effect in that cycle, whatever its registered part says. The rollback then
 leaves room for the corrected block, so a corrected block offered in that cycle
-is accepted in it. A redirect of the youngest branch of a full ring leaves no
-room, and the wait that follows is a ring-full stall, not a bubble. This term
-is low in reset and in the clear sweep.
+is accepted in it. This holds for every squash-all. A winning event with
+S - K = RING (the youngest branch of a full ring survives and nothing commits)
+leaves no room, and the wait that follows is a ring-full stall, not a bubble.
+This term is low in reset and in the clear sweep.
 
 Flush
 ~~~~~
@@ -750,11 +751,11 @@ with a hit and with which target. u bits are read when the update is applied.
   u bit), and an invalid T0 entry is written with valid set, ctr 0 and
   target A.
 * When the branch was not answered with target A (no hit counts as a miss) and
-  the provider is not TNT, one entry is allocated in the shortest table Tj
-  longer than the provider (j >= 1 when the provider is T0 or none) whose u bit
-  at the branch's index is 0: valid, the branch's tag for Tj, ctr 0, target A,
-  and u 0. When every longer table has u = 1 there, those u bits are cleared
-  instead.
+  the provider is not TNT, an entry is allocated in each of the two shortest
+  tables Tj longer than the provider (j >= 1 when the provider is T0 or none)
+  whose u bit at the branch's index is 0, or in the one such table when only
+  one has u = 0: valid, the branch's tag for Tj, ctr 0, target A, and u 0. When
+  every longer table has u = 1 there, those u bits are cleared instead.
 
 Table contents come from the record, not from the tables, so an update writes
 back the provider entry as the branch saw it, stepped once. An update writes at
@@ -854,8 +855,10 @@ values.
 
 Resolutions, squash-afters and commits presented during reset, during the
 sweep or after it with tags that are not live are ignored, so traffic that the
-core holds across a reset cannot corrupt the ring. A squash-all presented
-during the sweep has no effect. The block has one clock domain and one reset.
+core holds across a reset cannot corrupt the ring while no tag is live. The
+core must drop such traffic before the first branch after the reset is
+allocated (see Protocol errors). A squash-all presented during the sweep has
+no effect. The block has one clock domain and one reset.
 
 Meeting points
 ~~~~~~~~~~~~~~
@@ -890,8 +893,8 @@ is not live
 an allocation and the commit that frees the    none, because a tag freed in cycle c is
 same ring entry                                allocated no earlier than the end of c + 1
 an APB write and a counter event               the write wins
-a winning event with S <= RING - 1 and the     ready is high in that cycle
-ready register low
+a winning event with S - K <= RING - 1 and     ready is high in that cycle
+the ready register low
 =============================================  ==================================================
 
 Protocol errors
@@ -907,6 +910,10 @@ undefined in them. Bound assertions in the testbench flag each of them.
 * A commit target that differs from the actual target of a redirecting
   resolution of the same branch.
 * A resolution or squash-after before the response of its branch.
+* A resolution, squash-after or commit of a branch after the cycle in which
+  it was squashed or flushed, or of a branch allocated before a reset. Its tag
+  may have been allocated to a younger branch since, which the event would
+  then act on.
 
 Targets
 ~~~~~~~
@@ -915,7 +922,10 @@ The block is built to these targets, which ``make targets`` measures:
 
 * Throughput: one block accepted every cycle with no stall over 100,000 blocks,
   an indirect branch in 25% of them, no redirects, two commits a cycle, and a
-  mean of 45 cycles from a block's acceptance to the commit of its branch.
+  mean of 45 cycles from a block's acceptance to the commit of its branch. The
+  blocks with an indirect branch are placed independently at random, and each
+  branch may commit from a number of cycles after its block's acceptance drawn
+  uniformly from 30 to 60, in order.
 * Recovery: zero added bubbles on every redirect (resolution, squash-after and
   squash-all), counted on every one. A flush costs one cycle.
 * Retire stalls: under 1% of cycles on the program traces at two commits a
