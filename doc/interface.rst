@@ -831,9 +831,10 @@ effect in cycle a + 1. It governs each block in P1 in cycle a + 1 or later and
 each commit in T1 in cycle a + 1 or later.
 
 The counters count up and wrap at 2^32. NANS and NHIT count in the response
-cycle, NCMT and NSTALL in the commit cycle, and NMISP in the T1 cycle. A write
-clears a counter to zero, and an increment that falls in the cycle of the write
-is lost.
+cycle. NCMT, NMISP and NSTALL count one cycle after the commit cycle (for a
+commit, its T1 cycle), which keeps the late commit ports off the counter
+adders. A write clears a counter to zero, and an increment that falls in the
+cycle of the write is lost.
 
 Reset and the clear sweep
 ~~~~~~~~~~~~~~~~~~~~~~~~~
