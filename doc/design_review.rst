@@ -244,3 +244,124 @@ These cases held:
 * the clear sweep and reset in mid-traffic
 * the rebuilding of the take-effect cycle of each op from the report,
   including an op deferred in the arrival cycle of its entry
+
+Pinite-ITP
+----------
+
+The plan of Pinite-ITP was reviewed before its specification was written, and
+the specification ("Interface specification", chapter Pinite-ITP) was reviewed
+again before its RTL, by working cases through it cycle by cycle and by
+running the lookup and training rules in a small software model. Rows I1 to I7
+come from the plan, rows I8 to I11 from the specification. Tests are named as
+in ``dv/mk/itp_*.mk``, and run by ``make test`` unless the row names
+``make targets`` or ``make synth_itp``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - I1
+     - A chunk that entered SPH only at the end of P1 was missing from the
+       lookup of the block accepted right after an indirect block, while the
+       checkpoint written at allocation already held it. Training recomputed
+       indices from the checkpoint and wrote entries the lookup had never
+       read, so a threaded interpreter trained almost nothing.
+     - serious
+     - No lag. The chunk of the block in P1 is XORed into the P0 addresses,
+       so the lookup history of every branch is its checkpoint, and the ring
+       keeps the lookup folds, so training writes the entries that were read.
+     - ``itp_back_to_back`` (scoreboard exact on every entry written), and the
+       accuracy target on threaded traces (``make targets``)
+   * - I2
+     - With a lag counted in cycles, a corrected block after a redirect, or
+       any block after a front-end gap, looked up with a history alignment
+       that normal flow never produced, and started a chain of untrained
+       lookups.
+     - serious
+     - The lookup history is defined by block order on the path, not by
+       cycles (section History by cycle).
+     - ``itp_gaps_redirects``, ``itp_random_recovery``, and the accuracy target
+       with gaps and redirects (``make targets``)
+   * - I3
+     - Selecting a raw checkpoint after the winner is known and folding it
+       needs about 2.5 ns after inputs that arrive at 0.75 ns.
+     - serious
+     - Entries keep their checkpoint folds. Each resolution port reads its
+       own entry by its own tag in parallel with the winner select, the chunk
+       of the target is XORed in last, and the winner picks among ready
+       candidates.
+     - ``make synth_itp``, with the worst paths listed in "Pinite-ITP
+       microarchitecture", section Timing
+   * - I4
+     - The redirect term of request ready copied from Pinite-BPU (winner age
+       at most RING - 3) assumed two-branch blocks. With 31 live, a block in
+       P1 and the youngest redirecting, the corrected block fits but was
+       refused.
+     - minor
+     - The term allows a winner age of at most RING - 2, since a block holds
+       one branch (refined by I10).
+     - ``itp_ring_full_redirect``, ``itp_ring_full_redirect_small``
+   * - I5
+     - A winning redirect and the commit of the same branch in one cycle
+       shifted the answered chunk into CPH, so a later flush loaded a history
+       that differed from the surviving path.
+     - minor
+     - The corrected chunk is bypassed into CPH.
+     - ``itp_redirect_commit_flush``, ``itp_random_recovery``
+   * - I6
+     - Several in-flight instances of one context each train from their own
+       prediction-time copy, so later writes undo earlier ones.
+     - minor
+     - Kept as the specified rule, which the model follows exactly. Avoiding
+       it needs a second read port on every table.
+     - ``itp_inflight_same``, and the accuracy target (``make targets``)
+   * - I7
+     - After a reset in mid-traffic, a commit that the core held across the
+       reset reached an empty ring, and a counter-based ring underflowed to
+       full, so request ready stayed low.
+     - minor
+     - Resolutions, squash-afters and commits whose tag is not live are
+       ignored, commits included.
+     - ``itp_reset_midtraffic``, ``itp_first_cycle``
+   * - I8
+     - Two contexts of one jump that share a T2 index but not a tag, and miss
+       in T1, allocated T2 in turn. Each found u = 0 at the other's new entry
+       and overwrote it, so neither reached T3 or T4. The software model of
+       the rules reached 56 to 80% on loops of 128 and 256 opcodes.
+     - serious
+     - A miss allocates in the two shortest longer tables with u = 0, still
+       one write a table. The same model then reached 98 to 100%.
+     - ``itp_alloc_u_full``, ``iupd_unit``, and the accuracy target on the
+       interpreter traces (``make targets``)
+   * - I9
+     - A late redirect of a squashed branch arrived after its tag had been
+       allocated again, so it rolled back the new branch and loaded a history
+       the front end never followed. A resolution held across a reset did the
+       same after the first allocation.
+     - serious
+     - Events of a squashed or pre-reset branch are protocol errors, which the
+       back end must drop. The block still ignores events on tags that are
+       not live.
+     - the protocol checker in every top-level test, and
+       ``itp_reset_midtraffic``
+   * - I10
+     - With the ring full, a redirect of the youngest branch in a cycle with a
+       commit left room for the corrected block, but the redirect term was
+       low, so the block waited a cycle.
+     - minor
+     - The term is high when S - K <= RING - 1, with K the commits of the
+       cycle, which also covers every squash-all.
+     - ``ircv_unit``, ``itp_ring_full_redirect``
+   * - I11
+     - The throughput target named only a mean latency. A rare long-held
+       branch with short ones around it keeps the mean at 45 cycles and still
+       fills the ring.
+     - minor
+     - The target places indirect blocks independently and draws each
+       latency uniformly from 30 to 60 cycles.
+     - ``itp_throughput`` (``make targets``), ``itp_work_throughput_cut``
