@@ -16,13 +16,18 @@ module pn_ram_1r1w #(
 `ifdef PN_ASAP7
 
   // TILES
-  localparam integer TILE_W = 46;
-  localparam integer TILE_AW = 5;
+  // Memories of 128 words or more take the 128x64 register file, smaller
+  // ones the 32x46. Only one of the two tile loops below has rows.
+  localparam [0:0] WIDE = (ADDR_W >= 7);
+  localparam integer TILE_W = WIDE ? 64 : 46;
+  localparam integer TILE_AW = WIDE ? 7 : 5;
   localparam integer COLS = (DATA_W + TILE_W - 1) / TILE_W;
   localparam integer PAD_W = COLS * TILE_W;
   localparam integer ROWS_W = (ADDR_W > TILE_AW) ? ADDR_W - TILE_AW : 0;
   localparam integer ROWS = 1 << ROWS_W;
   localparam integer SEL_W = (ROWS_W > 0) ? ROWS_W : 1;
+  localparam integer NARROW_ROWS = WIDE ? 0 : ROWS;
+  localparam integer WIDE_ROWS = WIDE ? ROWS : 0;
 
   wire [PAD_W-1:0] pn_ram_wr_pad;
   wire [TILE_AW-1:0] pn_ram_tile_rd_addr;
@@ -59,8 +64,8 @@ module pn_ram_1r1w #(
 
       assign pn_ram_rd_pad_q = pn_ram_row_data_q[pn_ram_rd_row_q*PAD_W+:PAD_W];
     end else begin : g_one_row
-      assign pn_ram_rd_row = 1'b0;
-      assign pn_ram_wr_row = 1'b0;
+      assign pn_ram_rd_row   = 1'b0;
+      assign pn_ram_wr_row   = 1'b0;
       assign pn_ram_rd_pad_q = pn_ram_row_data_q;
     end
   endgenerate
@@ -68,9 +73,25 @@ module pn_ram_1r1w #(
   genvar row;
   genvar col;
   generate
-    for (row = 0; row < ROWS; row = row + 1) begin : g_row
+    for (row = 0; row < NARROW_ROWS; row = row + 1) begin : g_row
       for (col = 0; col < COLS; col = col + 1) begin : g_col
         fakeregfile_32x46 u_tile (
+            .rclk     (clk),
+            .wclk     (clk),
+            .ren_in   (pn_ram_rd_en && (pn_ram_rd_row == row)),
+            .wen_in   (pn_ram_wr_en && (pn_ram_wr_row == row)),
+            .raddr_in (pn_ram_tile_rd_addr),
+            .waddr_in (pn_ram_tile_wr_addr),
+            .wdata_in (pn_ram_wr_pad[col*TILE_W+:TILE_W]),
+            .wmask_in ({TILE_W{1'b1}}),
+            .rdata_out(pn_ram_row_data_q[row*PAD_W+col*TILE_W+:TILE_W])
+        );
+      end
+    end
+
+    for (row = 0; row < WIDE_ROWS; row = row + 1) begin : g_wide_row
+      for (col = 0; col < COLS; col = col + 1) begin : g_wide_col
+        fakeregfile_128x64 u_tile (
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (pn_ram_rd_en && (pn_ram_rd_row == row)),
