@@ -1,0 +1,3 @@
+rtl/pn_itrk.v
+dv/sva/pn_itrk_chk.sv
+dv/unit/itrk/tb_itrk.sv
