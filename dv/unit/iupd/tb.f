@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/pn_iupd.v
+dv/sva/pn_iupd_chk.sv
+dv/unit/iupd/tb_iupd.sv
