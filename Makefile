@@ -12,7 +12,7 @@ TEST_TIMEOUT ?= 600
 TESTS :=
 -include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: ci lint test elab synth pnr formal mutants clean FORCE
+.PHONY: ci lint test elab synth synth_itp pnr formal mutants clean FORCE
 
 # The steps run one after another, each with every job slot, and a failing
 # step does not stop the later ones.
@@ -27,24 +27,34 @@ ci:
 	exit $$status
 
 # LINT
-LINT_BUILDS := full full_asap7 small
+ITP_F := rtl/pn_itp.f
+ITP_SMALL := T0_W=3 NT=2 TAB_W=3 RING_W=2 UQ_W=2
+LINT_BUILDS := full full_asap7 small itp_full itp_asap7 itp_small
 full_DEFS :=
 full_PARAMS :=
-full_asap7_DEFS := PN_ASAP7
-full_asap7_PARAMS :=
 small_DEFS :=
 small_PARAMS := $(SMALL_TOP)
+full_asap7_DEFS := PN_ASAP7
+full_asap7_PARAMS :=
+itp_full_DEFS :=
+itp_full_PARAMS :=
+itp_asap7_DEFS := PN_ASAP7
+itp_asap7_PARAMS :=
+itp_small_DEFS :=
+itp_small_PARAMS := $(ITP_SMALL)
+lint_top = $(if $(filter itp_%,$(1)),pn_itp,pn_bpu)
+lint_f = $(if $(filter itp_%,$(1)),$(ITP_F),$(RTL_F))
 
-lint_files = $(if $($(1)_DEFS),$(MODELS)) -f $(RTL_F)
-VERILATOR_LINT = verilator --lint-only -Wall --top-module pn_bpu
-SLANG = slang --quiet --top pn_bpu
+lint_files = $(if $($(1)_DEFS),$(MODELS)) -f $(call lint_f,$(1))
+VERILATOR_LINT = verilator --lint-only -Wall
+SLANG = slang --quiet
 
 build/lint/verilator_%.log: FORCE | build/lint
-	$(VERILATOR_LINT) $(addprefix -D,$($*_DEFS)) $(addprefix -G,$($*_PARAMS)) \
-	  $(call lint_files,$*) > $@ 2>&1 || { cat $@; exit 1; }
+	$(VERILATOR_LINT) --top-module $(call lint_top,$*) $(addprefix -D,$($*_DEFS)) \
+	  $(addprefix -G,$($*_PARAMS)) $(call lint_files,$*) > $@ 2>&1 || { cat $@; exit 1; }
 
 build/lint/slang_%.log: FORCE | build/lint
-	$(SLANG) $(addprefix -D ,$($*_DEFS)) $(addprefix -G ,$($*_PARAMS)) \
+	$(SLANG) --top $(call lint_top,$*) $(addprefix -D ,$($*_DEFS)) $(addprefix -G ,$($*_PARAMS)) \
 	  $(call lint_files,$*) > $@ 2>&1 && ! grep -q 'warning:' $@ || { cat $@; exit 1; }
 
 lint: $(foreach b,$(LINT_BUILDS),build/lint/verilator_$(b).log build/lint/slang_$(b).log)
@@ -57,7 +67,14 @@ build/elab/pn_bpu.log: FORCE | build/elab
 build/elab/pn_bpu_asap7.log: FORCE | build/elab
 	$(ELAB) -D PN_ASAP7 $(foreach m,$(MODELS),$(ELAB_MODELS) $(m)) -f $(RTL_F) > $@ 2>&1 || { cat $@; exit 1; }
 
-elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log
+build/elab/pn_itp.log: FORCE | build/elab
+	$(call ELAB_OF,pn_itp) -f $(ITP_F) > $@ 2>&1 || { cat $@; exit 1; }
+
+build/elab/pn_itp_asap7.log: FORCE | build/elab
+	$(call ELAB_OF,pn_itp) -D PN_ASAP7 $(foreach m,$(MODELS),$(ELAB_MODELS) $(m)) -f $(ITP_F) \
+	  > $@ 2>&1 || { cat $@; exit 1; }
+
+elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log build/elab/pn_itp.log build/elab/pn_itp_asap7.log
 	@echo "elab clean"
 
 # SYNTHESIS
@@ -65,6 +82,11 @@ synth: | build/synth
 	cat syn/pn_bpu.sdc syn/synth_margin.sdc > build/synth/pn_bpu_margin.sdc
 	$(SYNTH) pn_bpu $(RTL_F) build/synth/pn_bpu_margin.sdc build/synth PN_ASAP7 2>&1 | tee build/synth/synth.log; \
 	  exit $${PIPESTATUS[0]}
+
+synth_itp: | build/synth_itp
+	cat syn/pn_itp.sdc syn/synth_margin.sdc > build/synth_itp/pn_itp_margin.sdc
+	$(SYNTH) pn_itp $(ITP_F) build/synth_itp/pn_itp_margin.sdc build/synth_itp PN_ASAP7 2>&1 \
+	  | tee build/synth_itp/synth.log; exit $${PIPESTATUS[0]}
 
 # LAYOUT
 # The laid-out configuration has eight banks in place of 32, which keeps the
@@ -211,7 +233,7 @@ mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
 	echo "$$killed killed, $$equivalent proved equivalent, $$waived waived, $$other not killed"; \
 	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
-build/lint build/elab build/synth build/pnr build/test build/formal build/mutants:
+build/lint build/elab build/synth build/synth_itp build/pnr build/test build/formal build/mutants:
 	@mkdir -p $@
 
 clean:
