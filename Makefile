@@ -10,6 +10,7 @@ SMALL_TOP := $(SMALL) LANE_W=1
 TEST_TIMEOUT ?= 600
 
 TESTS :=
+TARGET_TESTS :=
 -include $(sort $(wildcard dv/mk/*.mk))
 
 .PHONY: ci lint test elab synth synth_itp pnr formal mutants clean FORCE

@@ -41,7 +41,6 @@ $(TRACE_DIR):
 # full and prints the measured targets.
 WORK_SIM = $(SIM) -f dv/tb/work/tb.f --top tb_work
 CUT_BRANCHES := 20000
-TARGET_TESTS :=
 
 define program_test
 TESTS += trace_$(1)
