@@ -362,6 +362,7 @@ in ``dv/mk/itp_*.mk``, and run by ``make test`` unless the row names
        branch with short ones around it keeps the mean at 45 cycles and still
        fills the ring.
      - minor
-     - The target places indirect blocks independently and draws each
-       latency uniformly from 30 to 60 cycles.
+     - The target places indirect blocks independently and draws the cycle
+       from which each branch may commit uniformly from 24 to 54 cycles after
+       acceptance, which in order gives the mean of 45.
      - ``itp_throughput`` (``make targets``), ``itp_work_throughput_cut``

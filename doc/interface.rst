@@ -212,7 +212,7 @@ H + 1 ops (one per bank) into the queue, in commit order, and the n-th update
 pushed since reset occupies entry n mod UQ. An entry is freed once all its ops
 have taken effect. ``pn_cmt_ready`` is low whenever accepting two more commits
 could overflow the queue, so no update is dropped. A cycle with
-``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle.
+``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle, also during reset and the clear sweep.
 
 Training visibility
 ~~~~~~~~~~~~~~~~~~~
@@ -729,7 +729,7 @@ not fall in one cycle, the resolution comes first.
 clear sweep and Q + K <= UQ - 2, where Q is the number of updates in the queue
 at the start of cycle c and K the number of commits that took effect in cycle
 c - 1. A cycle with ``pn_icmt_valid[0]`` high and ``pn_icmt_ready`` low is a
-retire stall cycle.
+retire stall cycle, also during reset and the clear sweep.
 
 Training
 ~~~~~~~~
@@ -781,7 +781,8 @@ Registers
 The registers sit on an APB3 slave with zero wait states, which behaves as the
 Pinite-BPU slave does: ``pn_iapb_pready`` is low during reset and in the first
 cycle after it and high in every other cycle, so a transfer whose access phase
-falls in that first cycle gets one wait state. Addresses are byte addresses,
+falls in that first cycle gets one wait state, and a write completes in the
+cycle in which ``pn_iapb_pready`` is high. Addresses are byte addresses,
 and every register is 32 bits wide and word aligned. The C header is
 ``include/pinite_itp_regs.h``.
 
@@ -926,7 +927,8 @@ The block is built to these targets, which ``make targets`` measures:
   mean of 45 cycles from a block's acceptance to the commit of its branch. The
   blocks with an indirect branch are placed independently at random, and each
   branch may commit from a number of cycles after its block's acceptance drawn
-  uniformly from 30 to 60, in order.
+  uniformly from 24 to 54. Taken in order, two a cycle, the branches then
+  commit 45 cycles after acceptance on average.
 * Recovery: zero added bubbles on every redirect (resolution, squash-after and
   squash-all), counted on every one. A flush costs one cycle.
 * Retire stalls: under 1% of cycles on the program traces at two commits a
