@@ -212,7 +212,7 @@ H + 1 ops (one per bank) into the queue, in commit order, and the n-th update
 pushed since reset occupies entry n mod UQ. An entry is freed once all its ops
 have taken effect. ``pn_cmt_ready`` is low whenever accepting two more commits
 could overflow the queue, so no update is dropped. A cycle with
-``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle, also during reset and the clear sweep.
+``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle.
 
 Training visibility
 ~~~~~~~~~~~~~~~~~~~
@@ -729,7 +729,7 @@ not fall in one cycle, the resolution comes first.
 clear sweep and Q + K <= UQ - 2, where Q is the number of updates in the queue
 at the start of cycle c and K the number of commits that took effect in cycle
 c - 1. A cycle with ``pn_icmt_valid[0]`` high and ``pn_icmt_ready`` low is a
-retire stall cycle, also during reset and the clear sweep.
+retire stall cycle, also during the clear sweep.
 
 Training
 ~~~~~~~~
