@@ -83,6 +83,8 @@ module pn_itab_chk #(
   logic [TABE_W-1:0] tab_shadow[NT][TAB_N];
   logic [NT-1:0] u_shadow[TAB_N];
   logic [T0E_W-1:0] t0_expect;
+  wire write_t0 = pn_iupd_t0_we && !pn_itab_sweep;  // the sweep drops writes
+  wire [NT-1:0] write_tab = pn_iupd_we & {NT{!pn_itab_sweep}};
   logic [NT*TABE_W-1:0] entry_expect;
 
   always_ff @(posedge clk) begin
@@ -98,12 +100,12 @@ module pn_itab_chk #(
     end
 
     if (pn_ireq_fire_p0) begin
-      t0_expect <= (pn_iupd_t0_we && pn_iupd_t0_index == pn_ireq_t0_index_p0) ? pn_iupd_t0_wdata :
+      t0_expect <= (write_t0 && pn_iupd_t0_index == pn_ireq_t0_index_p0) ? pn_iupd_t0_wdata :
           t0_shadow[pn_ireq_t0_index_p0];
       for (int k = 0; k < NT; k++) begin
         automatic logic [TAB_W-1:0] index = pn_ireq_index_p0[k*TAB_W+:TAB_W];
         entry_expect[k*TABE_W+:TABE_W] <=
-            (pn_iupd_we[k] && pn_iupd_index[k*TAB_W+:TAB_W] == index) ?
+            (write_tab[k] && pn_iupd_index[k*TAB_W+:TAB_W] == index) ?
             pn_iupd_wdata[k*TABE_W+:TABE_W] : tab_shadow[k][index];
       end
     end

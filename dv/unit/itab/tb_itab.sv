@@ -213,6 +213,7 @@ module tb_itab;
   int seen_bypass_hidden[LEVELS];
   int seen_bypass_x[LEVELS];
   int seen_bank[LEVELS][];
+  int seen_late_writes = 0;
   int bypass_hidden_total = 0;
   int bypass_x_total = 0;
 
@@ -308,6 +309,11 @@ module tb_itab;
   // Writes of this cycle reach the tables at its end, before the read of
   // this cycle's lookup.
   task automatic update_model();
+    if (pn_itab_sweep) begin
+      t0_we  = 1'b0;
+      tab_we = '{default: 0};
+      u_we   = '{default: 0};
+    end
     if (t0_we) begin
       if (fire && t0_windex == read_t0) seen_bypass[0]++;
       model.t0[t0_windex] = t0_wentry;
@@ -375,17 +381,55 @@ module tb_itab;
     #1;
     while (pn_itab_sweep === 1'b1 && sweep_cycles <= SWEEP_N) begin
       sweep_cycles++;
-      step();
+      if (sweep_cycles == SWEEP_N) late_writes();
+      else cycle_body();
+      @(negedge clk);
+      cycle++;
+      #1;
     end
     expect_int("sweep cycles", sweep_cycles, SWEEP_N);
     expect_bit("sweep ends", pn_itab_sweep, 1'b0);
 
+    // The first cycle after the sweep answers the lookup of the last sweep
+    // cycle and looks up the same entries, and the next one also writes.
+    hold = 1'b0;
+    fire_pct = 100;
+    write_pct = 0;
+    u_pct = 0;
+    cycle_body();
+    $asserton(0, u_dut.u_pn_itab_chk.a_no_lookup_in_sweep);
+    $asserton(0, u_dut.u_pn_itab_chk.a_no_write_in_sweep);
+    pool_size = 3;
+    new_pools();
+    write_pct = 100;
+    step();
+    fire_pct = 80;
+    write_pct = 30;
+    u_pct = 30;
+  endtask
+
+  // A lookup and writes of the same entries in the last sweep cycle, which
+  // the protocol rules out. The sweep owns the write port, so the writes are
+  // dropped and must not reach the answer through the bypass. Entries on the
+  // last row are avoided, because the sweep writes that row as they are read.
+  // The checker holds the two rules off until the cycle has been sampled.
+  task automatic late_writes();
+    $assertoff(0, u_dut.u_pn_itab_chk.a_no_lookup_in_sweep);
+    $assertoff(0, u_dut.u_pn_itab_chk.a_no_write_in_sweep);
+    pool_size = 1;
+    new_pools();
+    t0_pool[0] = t0_pool[0] & ~1;
+    for (int k = 0; k < NT; k++) tab_pool[k][0] = tab_pool[k][0] & ~1;
     hold = 1'b0;
     fire_pct = 100;
     write_pct = 100;
+    u_pct = 100;
+    valid_pct = 100;
+    collide_pct = 100;
     cycle_body();
-    fire_pct  = 80;
-    write_pct = 30;
+    seen_late_writes++;
+    valid_pct   = 85;
+    collide_pct = 20;
   endtask
 
   // Every entry must read invalid, and every u bit zero.
@@ -491,6 +535,7 @@ module tb_itab;
     expect_bit("weak provider alone seen", seen_weak_alone > 0, 1'b1);
     expect_bit("strong answer seen", seen_strong > 0, 1'b1);
     expect_bit("provider with ENABLE low seen", seen_disabled_prov > 0, 1'b1);
+    expect_int("sweeps with late writes", seen_late_writes, 2);
 `ifdef PN_ASAP7
     expect_bit("macro X hidden by the bypass", bypass_x_total > 0, 1'b1);
 `endif
