@@ -153,3 +153,34 @@ Writes that ``pn_iupd`` drives in cycle a reach the memories at the end of
 cycle a. ``pn_itab`` keeps the write of each table for one cycle and bypasses
 it to a read of the same index whose address was sampled at the same edge, so
 the lookup of a block accepted in cycle a sees it whatever the memory returns.
+
+Timing
+------
+
+``make synth_itp`` synthesizes the block at full size against the ASAP7 slow
+corner at 400 MHz, with the 250 ps setup margin of ``syn/synth_margin.sdc``.
+Its layout estimate meets the clock with the margin and 11 ps beyond it. The
+block has 59,825 cells, 12,143 of them registers, and the twelve
+fakeregfile_128x64 macros, in 11,927 um2. The five worst paths of that
+estimate, with the slack that remains beyond the margin:
+
+====  ==========================================  ==========================================  =======
+rank  from                                        to                                          slack
+====  ==========================================  ==========================================  =======
+1     ``pn_isqa_tag``                             ``pn_ireq_ready_p0`` (redirect term)        11 ps
+2     T1 commit tag register in ``pn_iupd``       APB read data register (NMISP next value)   18 ps
+3     ``pn_isqa_tag``                             T4 tag register of P1 (restore path)        32 ps
+4     P1 read register in ``pn_itab``             T4 memory read address (P1 path)            35 ps
+5     ``pn_isqa_tag``                             T4 memory read address (restore path)       39 ps
+====  ==========================================  ==========================================  =======
+
+Rank 4 is the first critical path of the plan, from the memory outputs of P1
+through the used-entry select and the chunk to the P0 addresses. Ranks 3 and 5
+are the second, from the recovery inputs through the squash-after candidate
+and the winner select. The resolution ports take the same path through their
+own candidates with a few picoseconds more slack.
+
+The commit counters first sat on rank 1, because a setup phase reads the
+counters' next values and the commit tags reached them through the take
+compare. NCMT and NSTALL therefore count one cycle after the commit, from
+registered takes ("Interface specification", Pinite-ITP, section Registers).
