@@ -1,11 +1,17 @@
-# Pinite-BPU
+# Pinite-BPU and Pinite-ITP
+
+This repository holds two blocks for the front end of an eight-wide RV64 core,
+each with its own top, ports, registers and tests, and each usable without the
+other. Pinite-BPU predicts the direction of conditional branches, and
+Pinite-ITP, its first companion, predicts the targets of indirect jumps and
+calls (section Pinite-ITP below).
 
 Pinite-BPU is a conditional-branch direction predictor for the front end of an
 eight-wide RV64 core. It implements the fast path-based neural predictor of
 "Fast Path-Based Neural Branch Prediction" (D. A. Jimenez, MICRO-36, sections
 3.2.2 and 3.2.3) in Verilog-2005, for one 400 MHz clock on ASAP7.
 
-This is release 1.0. Every feature listed below is built and runs in the
+Pinite-BPU is release 1.0. Every feature listed below is built and runs in the
 tests, and no known issue corrupts a prediction, a weight or a register or
 leaves a port hung. The known issues at the end are performance findings
 under full training load and limits of the proofs, the layout and the
@@ -57,15 +63,16 @@ gate-level runs.
   `include/pinite_bpu_regs.h`.
 - A clear sweep of the weight table after reset (256 cycles).
 
-The ports, protocol and registers are specified in `doc/interface.rst`, the
-units are described in `doc/microarch.rst`, the tests in
+The ports, protocol and registers are specified in `doc/interface.rst`
+(chapter Pinite-BPU), the units are described in `doc/microarch.rst`, the tests in
 `doc/verification.rst` and the workloads in `doc/workloads.rst`. The review of
 the plan is in `doc/design_review.rst`.
 
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
-coverage one after another, in about 20 minutes on eight cores. It needs
+coverage one after another, for both blocks where a step covers them, in about
+CI_MINUTES minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -73,17 +80,18 @@ described in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full, macro and small builds |
-| `make test` | every unit and top-level test, with assertions on |
-| `make elab` | whole-design check for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the planted-fault table run against its tests |
-| `make formal` | SymbiYosys proofs at h = 3 and n = 8 |
-| `make coverage` | line, branch and control-net toggle coverage with Verilator |
-| `make targets` | every trace at full length, with the target figures |
-| `make synth` | full-size synthesis at 400 MHz against the ASAP7 slow corner |
+| `make lint` | Verilator `-Wall` and slang on the full, macro and small builds of both blocks |
+| `make test` | every unit and top-level test of both blocks, with assertions on |
+| `make elab` | whole-design check of both blocks for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the planted-fault table of both blocks run against its tests |
+| `make formal` | SymbiYosys proofs of Pinite-BPU at h = 3 and n = 8 |
+| `make coverage` | line, branch and control-net toggle coverage of Pinite-BPU with Verilator |
+| `make targets` | every trace of both blocks at full length, with the target figures |
+| `make synth` | full-size synthesis of Pinite-BPU at 400 MHz against the ASAP7 slow corner |
+| `make synth_itp` | the same for Pinite-ITP |
 | `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs of the H = 7 configuration (outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
-| `make traces` | the program, threshold and throughput traces, into `build/traces` |
+| `make traces` | the program, threshold, throughput and indirect-branch traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
 
 The RV64 programs are traced with QEMU user mode (`qemu-riscv64`), because
@@ -131,9 +139,100 @@ depth, ring, update queue and lane are as delivered, so the P1 sum, ring
 restore and lane op paths keep their full logic depth. The full design is
 synthesized and timed by `make synth` only.
 
+## Pinite-ITP
+
+Pinite-ITP predicts the target of the indirect jump or call (a JALR that is
+not a return) that ends a fetch block. It follows the tagged scheme of "A
+64-Kbytes ITTAGE indirect branch predictor" (A. Seznec, JWAC-2, 2011), with
+rules of its own that make every answer exact. Its top is `pn_itp`, its file
+list `rtl/pn_itp.f`, and its ports follow the conventions of Pinite-BPU, so
+that one front end drives both. It shares only the RAM wrapper and the reset
+synchronizer module with Pinite-BPU.
+
+Pinite-ITP is built and tested end to end, and meets its four targets. Its
+formal proofs, coverage, layout, equivalence and gate-level runs are not yet
+made (see Known issues).
+
+```
+   fetch block (P0)                                        response (P2)
+        |                                                        ^
+        v                                                        |
+   +----------+ indices, tags  +-----------------------+  answer  |
+   | pn_ireq  |--------------->| pn_itab               |----------+
+   | PC hash, |                | T0, T1..T4 on twelve  |----------+
+   | P1, P2,  |<------+        | 128x64 macros, u bits |  chunk,   |
+   | ready    |  folds|        | bypass, clear sweep   |  record   v
+   +----------+       |        +-----------------------+    +----------+
+                      |            ^ writes    | u bits     | pn_itrk  |
+   +----------+-------+        +-----------------------+    | ring of  |
+   | pn_ircv  |<-- checkpoints-| pn_iupd               |<---| ckpts,   |
+   | SPH,     |<---------------| commit ready, CPH,    |    | records  |
+   | winner,  |   CPH          | update queue, apply   |    +----------+
+   | restore  |--------------->+-----------------------+         ^
+   +----------+  rollback, corrected chunk                        |
+        ^ resolutions, squash-after, squash-all, flush      commits
+
+   pn_icsr: APB3 registers and counters     pn_rst_sync: reset synchronizer
+```
+
+### Features
+
+- A tagless base table T0 of 512 entries and four tagged tables of 256
+  entries with 10-bit tags, indexed with 1, 2, 4 and 8 chunks of path history,
+  on twelve fakeregfile_128x64 macros, with the u bits in flops.
+- One fetch block accepted every cycle, answered two cycles later with hit,
+  target, strong and tag.
+- No lag: the chunk of the block in P1 reaches the P0 addresses through one
+  XOR level, so every lookup uses the history of all older indirect branches
+  in block order, whatever the gaps between blocks.
+- 32 indirect branches in flight, two resolution ports, squash-after and
+  squash-all, each with no added bubble, and a flush from the committed
+  history at a cost of one cycle.
+- Two commits a cycle into an eight-entry update queue that applies one
+  update a cycle, with commit ready from credits, so no update is dropped.
+- A miss allocates in up to two longer tables, and a table write is seen by a
+  lookup of the same cycle whatever the macro returns.
+- APB3 registers for enable, status and configuration, and counters of
+  answers, hits, commits, mispredicted commits and retire stall cycles. The C
+  header is `include/pinite_itp_regs.h`.
+- A clear sweep of the tables after reset (128 cycles).
+
+The ports, protocol and registers are specified in `doc/interface.rst`
+(chapter Pinite-ITP), the units and timing are described in
+`doc/itp_microarch.rst`, the traces in `doc/workloads.rst` (section
+Pinite-ITP workloads), and the reviews of the plan and the specification in
+`doc/design_review.rst` (section Pinite-ITP).
+
+### Measured results
+
+All figures are at the delivered size (T0 of 512, four tagged tables of 256,
+32-entry ring, eight-entry update queue). The trace figures come from the
+trace bench, which keeps the scoreboard of the top-level testbench on every
+answer (`doc/workloads.rst`).
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| Throughput | one block a cycle, no stall, 100,000 blocks, 25% with an indirect branch, no redirects, two commits a cycle, mean 45 cycles from acceptance to commit | 100,000 blocks accepted, 0 cycles refused, mean 44.76 cycles from acceptance to commit | `make targets` (itp_throughput) |
+| Recovery | no added bubble on any redirect | 0 bubbles in 1,351, 1,046 and 1,174 events on the interp, vm and calls traces, and in 26,290 events of the accuracy runs with gaps and events | `make targets` (itp_program_\*, itp_accuracy_events_\*) |
+| Retire stalls | under 1% of cycles on the program traces, two commits a cycle | interp 0.002%, vm 0.002%, calls 0.002% | `make targets` (itp_program_\*) |
+| Accuracy | at least 95% after a 10,000-branch warm-up on interpreter traces, with random front-end gaps and with redirects | 97.74%, 100.00%, 99.67% and 99.32% on interp_1, interp_2, interp_3 and interp_central_1, and 96.60%, 100.00%, 99.67% and 99.32% with gaps and events | `make targets` (itp_accuracy_\*) |
+| Clock | 400 MHz, ASAP7 slow corner, 250 ps setup margin | met by the synthesis layout estimate with the margin and 11 ps beyond it. The worst path runs from `pn_isqa_tag` to `pn_ireq_ready_p0`, and both critical paths of the plan keep at least 32 ps beyond the margin | `make synth_itp` |
+| Size | | 59,825 cells, 12,143 registers and 12 fakeregfile_128x64 in 11,927 um2 | `make synth_itp` |
+| Mutants | 30 faults, at most two waived | 29 killed, 1 waived | `make mutants` |
+
+Mispredictions per thousand indirect branches on the program traces, beside a
+512-entry last-target table, are given for information (`make targets`):
+
+| trace | Pinite-ITP | last target |
+|---|---|---|
+| interp | 14.50 | 867.49 |
+| vm | 10.88 | 321.79 |
+| calls | 29.61 | 576.00 |
+
 ## Known issues
 
-Each line is a gap that stands today, with its reason.
+Each line is a gap that stands today, with its reason. The Pinite-BPU lines
+come first.
 
 - Training at full load stalls retire. With every commit training at two
   commits a cycle and 1.3 answered branches a block, the first 20,000 branches
@@ -192,5 +291,30 @@ Each line is a gap that stands today, with its reason.
   costs one cycle, because squash-after needs a surviving branch.
 - The gshare comparison is not like for like, because gshare updates at once
   in trace order while Pinite-BPU runs under pipeline timing.
-- The tagged indirect-target predictor and the store-set memory-dependence
-  predictor are separate companion blocks and are not in this repository.
+- The store-set memory-dependence predictor, the second companion block, is
+  not in this repository.
+- Pinite-ITP has no formal proofs, coverage figures, layout, equivalence proof
+  or gate-level runs yet, because the block was built and tested first and
+  its sign-off comes next. Its bound checkers run in every simulation.
+- The Pinite-ITP mutant M49 is waived. It reads a memory bank that the P1 bank
+  select never passes, which changes power only, and no proof of its
+  equivalence has been run.
+- `itp_alloc_u_full` runs at the small size only, because at the delivered
+  size the test did not reach a branch whose four longer u bits are all set.
+- The Pinite-ITP counters are not run to their wrap at 2^32.
+- sort, hash, matrix and lz make no indirect branch, so the Pinite-ITP
+  retire-stall and recovery targets are measured on interp, vm and calls.
+- Pinite-ITP trains each branch from its own prediction-time copy of the
+  tables, so several in flight in one context undo each other's steps. This
+  is the specified rule, because avoiding it needs a second read port on
+  every table.
+- The interpreter traces of the accuracy target are redrawn by their
+  generator until eight targets of path determine every branch
+  (`doc/workloads.rst`). The program traces are not held to the accuracy
+  target.
+- A Pinite-ITP redirect whose youngest survivor fills the ring, with no commit
+  in its cycle, waits for a commit. The specification counts this as a
+  ring-full stall, not a bubble.
+- The simulator reports no cover properties, so the meeting-point covers of
+  the Pinite-ITP protocol checker are not counted until the block has a
+  coverage run.
