@@ -104,8 +104,8 @@ test                                    case
                                         after reset
 ``itp_gaps_redirects``                  random front-end gaps with redirects
 ``itp_uq_full``                         update queue at its credit limit
-``itp_commit_order``                    commits out of order, of tags not live, and slot 1
-                                        without slot 0, all ignored
+``itp_commit_order``                    commits out of order and slot 1 without slot 0,
+                                        which are ignored
 ``itp_model_selftest``                  hand-worked hashes, training steps and winner
                                         cases against the model
 ======================================  ===================================================
