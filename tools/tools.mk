@@ -18,9 +18,9 @@ ELAB_MODELS = --ours
 SYNTH = gatesyn tools/synth.tcl
 
 # EQUIVALENCE
-EQCHECK = eqcheck --config
-# EQCHECK_NETLIST SYNTH_DIR NETLIST TOP WORK_DIR
-EQCHECK_NETLIST = tools/eqcheck_netlist.sh
+EQUIV = eqcheck --config
+# EQUIV_NETLIST SYNTH_DIR NETLIST TOP WORK_DIR
+EQUIV_NETLIST = tools/eqcheck_netlist.sh
 
 # LAYOUT
 # Stock flow run by laypnr
