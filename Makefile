@@ -133,7 +133,7 @@ pnr_report: | $(PNR_DIR)
 	  exit $${PIPESTATUS[0]}
 
 pnr_equiv: | $(PNR_DIR)
-	$(EQCHECK_NETLIST) $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v pn_bpu $(PNR_DIR)/equiv \
+	$(EQUIV_NETLIST) $(PNR_DIR)/synth $(PNR_RESULTS)/6_final.v pn_bpu $(PNR_DIR)/equiv \
 	  > $(PNR_DIR)/equiv.log 2>&1; status=$$?; tail -1 $(PNR_DIR)/equiv.log; exit $$status
 
 # GATE LEVEL
