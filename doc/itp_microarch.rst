@@ -143,6 +143,11 @@ pn_iupd_level_q            UQ_W+1          updates in the queue, Q
 pn_icsr_enable             1               CTRL.ENABLE
 =========================  ==============  ==========================================================
 
+The two commit slots of one cycle hold consecutive tags, so their records sit
+in different parity banks, and each bank has one read port. The record read of
+slot 1 is therefore right only when slot 1 committed with slot 0, which is the
+only case in which training reads it.
+
 The prediction record is packed as {hit, alternate target, provider ctr,
 provider target, alternate, provider, PC}, PC lowest, at the offsets named
 ``REC_*`` in the size file. A checkpoint is {folds, history} with the history
