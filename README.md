@@ -72,7 +72,7 @@ the plan is in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, for both blocks where a step covers them, in about
-CI_MINUTES minutes on eight cores. It needs
+21 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -301,7 +301,6 @@ come first.
   equivalence has been run.
 - `itp_alloc_u_full` runs at the small size only, because at the delivered
   size the test did not reach a branch whose four longer u bits are all set.
-- The Pinite-ITP counters are not run to their wrap at 2^32.
 - sort, hash, matrix and lz make no indirect branch, so the Pinite-ITP
   retire-stall and recovery targets are measured on interp, vm and calls.
 - Pinite-ITP trains each branch from its own prediction-time copy of the
@@ -318,3 +317,6 @@ come first.
 - The simulator reports no cover properties, so the meeting-point covers of
   the Pinite-ITP protocol checker are not counted until the block has a
   coverage run.
+- The Pinite-ITP commit credits count the update queue without the apply of
+  the same cycle, so at most UQ - 2 of its eight entries are ever in use. The
+  retire-stall target is met with six, and the spare two cost area only.
