@@ -32,7 +32,7 @@ for group in AO INVBUF OA SEQ SIMPLE; do
     libs+=("'in/lib/$name'")
   done
 done
-for macro in fakeram_512x8 fakeregfile_32x46; do
+for macro in fakeram_512x8 fakeregfile_32x46 fakeregfile_128x64; do
   cp "$lib_dir/$macro.lib" "$work_dir/in/lib/"
   libs+=("'in/lib/$macro.lib'")
 done
