@@ -5,15 +5,24 @@ import re
 import sys
 from collections import defaultdict
 
+# BLOCKS
+# file list and testbench of each block
+BLOCKS = {
+    "bpu": ("rtl/pn_bpu.f", "dv/tb"),
+    "itp": ("rtl/pn_itp.f", "dv/tb_itp"),
+}
+
 parser = argparse.ArgumentParser()
 parser.add_argument("merged")
+parser.add_argument("--block", choices=sorted(BLOCKS), default="bpu")
 parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
 parser.add_argument("--logs", default="build/cov/run")
 parser.add_argument("--goal", type=float, default=90.0)
 parser.add_argument("--missed", default="build/cov/missed.txt")
 args = parser.parse_args()
 
-UNITS = ("bpu", "req", "wgt", "sum", "trk", "rcv", "trn", "csr", "rst")
+UNITS = ("bpu", "req", "wgt", "sum", "trk", "rcv", "trn", "csr", "rst",
+         "itp", "ireq", "itab", "itrk", "ircv", "iupd", "icsr")
 STAGE = re.compile(r"^(p\d|t\d|q|d)$")
 MEASURES = ("line", "branch", "toggle")
 
@@ -26,13 +35,38 @@ def span_lines(text, first):
     return lines
 
 
+def file_list(name):
+    files = set()
+    with open(name) as handle:
+        for text in handle:
+            fields = text.split()
+            if len(fields) == 2 and fields[0] == "-f":
+                files |= file_list(fields[1])
+            elif len(fields) == 1 and fields[0].endswith(".v"):
+                files.add(fields[0])
+    return files
+
+
+BLOCK_FILES = file_list(BLOCKS[args.block][0])
+
 # EXCLUSIONS
+# A line 'block name' gives the lines after it to that block.
 ranges_out = []
 toggle_rules = []
 constants = []
 with open(args.exclusions) as handle:
+    block = None
     for number, text in enumerate(handle, 1):
         if not text.strip() or text.lstrip().startswith("#"):
+            continue
+        if text.startswith("block "):
+            block = text.split()[1]
+            if block not in BLOCKS:
+                sys.exit(f"{args.exclusions}:{number}: unknown block {block}")
+            continue
+        if block is None:
+            sys.exit(f"{args.exclusions}:{number}: exclusion before the first 'block' line")
+        if block != args.block:
             continue
         if text.startswith("const "):
             fields = text.split(None, 4)
@@ -94,7 +128,7 @@ with open(args.merged) as handle:
             where = f"{path}:{line}"
             user[where, name] = user.get((where, name), 0) + count
             continue
-        if kind not in ("v_line", "v_branch", "v_toggle") or not re.fullmatch(r"rtl/[^/]+\.v", path):
+        if kind not in ("v_line", "v_branch", "v_toggle") or path not in BLOCK_FILES:
             continue
         if excluded(path, line):
             continue
@@ -201,7 +235,7 @@ def cell(pair):
 
 
 # TABLE
-files = sorted(set(glob.glob("rtl/*.v")).union(*(score[m].keys() for m in MEASURES)))
+files = sorted(BLOCK_FILES)
 print(f"{'unit':<22} {'lines':>13} {'%':>6}  {'branches':>13} {'%':>6}  {'toggles':>13} {'%':>6}")
 total = {measure: [0, 0] for measure in MEASURES}
 short = []
@@ -247,7 +281,7 @@ if not user:
     print("  none reported")
 
 declared = set()
-for source in glob.glob("dv/tb/*.svh"):
+for source in glob.glob(f"{BLOCKS[args.block][1]}/*.svh"):
     with open(source) as handle:
         for text in handle:
             if re.search(r"\b(hit|require)\(", text):

@@ -26,11 +26,28 @@ top_small_COV_ARGS := $(top_COV_ARGS) $(addprefix -G,$(SMALL_TOP))
 csr_COV_ARGS = +incdir+rtl $(CSR_FILES) --top-module tb_pn_csr
 csr_small_COV_ARGS = $(csr_COV_ARGS) $(addprefix -G,$(SMALL))
 
-$(COV)/obj_%/vtb: $(COV_SOURCES) dv/mk/coverage.mk
+define cov_build
 	@mkdir -p $(@D)
 	@echo "verilator build $*"
 	@$(VERILATOR_COV) -Mdir $(@D) $($*_COV_ARGS) > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; exit 1; }
 	@touch $@
+endef
+
+$(COV)/obj_%/vtb: $(COV_SOURCES) dv/mk/coverage.mk
+	$(cov_build)
+
+# Pinite-ITP builds: the top level at both sizes, and the table and update
+# units alone for the points that the top level cannot drive.
+ITP_COV_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f dv/tb_itp/*.sv dv/tb_itp/*.svh dv/tb_itp/*.f \
+  dv/sva/*.sv dv/unit/itab/*.sv dv/unit/itab/*.f dv/unit/iupd/*.sv dv/unit/iupd/*.f dv/cov/coverage.vlt)
+ITP_COV_BUILDS := itp itp_small itab_small iupd
+itp_COV_ARGS := -f dv/tb_itp/tb.f --top-module tb_itp_top
+itp_small_COV_ARGS = $(itp_COV_ARGS) $(addprefix -G,$(ITP_SMALL))
+itab_small_COV_ARGS = +incdir+rtl -f dv/unit/itab/tb.f --top-module tb_itab $(addprefix -G,$(ITP_SMALL))
+iupd_COV_ARGS := -f dv/unit/iupd/tb.f --top-module tb_iupd
+
+$(foreach b,$(ITP_COV_BUILDS),$(COV)/obj_$(b)/vtb): $(COV)/obj_%/vtb: $(ITP_COV_SOURCES) dv/mk/coverage.mk
+	$(cov_build)
 
 # RUNS
 # build:test:seed
@@ -45,12 +62,21 @@ COV_RUNS := \
   top_small:uq_full:29 top_small:dual_misp:30 \
   csr:csr:1 csr:csr_random_start:7 csr_small:csr:3
 
+# Pinite-ITP runs, the random ones and then each directed run that adds
+# points. The unit testbenches run one test and ignore +TEST.
+ITP_COV_RUNS := \
+  itp:random_mix:102 itp:random_recovery:105 itp:random_start:141 itp:ctr_u_limits:115 \
+  itp:inflight_same:116 itp:first_cycle:120 itp:reset_midtraffic:119 itp:apb_regs:118 \
+  itp:commit_order:123 itp:stall_counter_write:124 \
+  itp_small:random_mix:131 itp_small:random_recovery:133 itp_small:alloc_u_full:134 \
+  itab_small:unit:2 iupd:unit:1
+
 cov_field = $(word $(2),$(subst :, ,$(1)))
 
 # A test named *random_start also starts every variable from a random value.
 # The register unit's testbench runs one test and ignores +TEST.
 define cov_run
-$(COV)/run/$(subst :,.,$(1)).dat: $(COV)/obj_$(call cov_field,$(1),1)/vtb
+$(2)/$(subst :,.,$(1)).dat: $(COV)/obj_$(call cov_field,$(1),1)/vtb
 	@mkdir -p $$(@D)
 	@rm -f $$@ $$(@:.dat=.failed)
 	@if $$< +TEST=$(call cov_field,$(1),2) +verilator+seed+$(call cov_field,$(1),3) \
@@ -58,21 +84,32 @@ $(COV)/run/$(subst :,.,$(1)).dat: $(COV)/obj_$(call cov_field,$(1),1)/vtb
 	  +verilator+coverage+file+$$@ > $$(@:.dat=.log) 2>&1 && grep -q '^TEST PASSED' $$(@:.dat=.log); then \
 	  echo "PASS     $(1)"; else echo "FAIL     $(1)"; touch $$(@:.dat=.failed); fi
 endef
-$(foreach r,$(COV_RUNS),$(eval $(call cov_run,$(r))))
+$(foreach r,$(COV_RUNS),$(eval $(call cov_run,$(r),$(COV)/run)))
+$(foreach r,$(ITP_COV_RUNS),$(eval $(call cov_run,$(r),$(COV)/itp/run)))
 
 .PHONY: coverage cov_runs
-cov_runs: $(foreach r,$(COV_RUNS),$(COV)/run/$(subst :,.,$(r)).dat)
+cov_runs: $(foreach r,$(COV_RUNS),$(COV)/run/$(subst :,.,$(r)).dat) \
+  $(foreach r,$(ITP_COV_RUNS),$(COV)/itp/run/$(subst :,.,$(r)).dat)
 
 # A failed run fails the target, because its coverage may be cut short.
+# The two blocks are merged and reported apart, because they share the reset
+# synchronizer and the RAM wrapper. The Pinite-ITP files go to $(COV)/itp.
 coverage:
-	@rm -rf $(COV)/run $(COV)/annotated
-	@$(MAKE) --no-print-directory $(foreach b,$(COV_BUILDS),$(COV)/obj_$(b)/vtb)
+	@rm -rf $(COV)/run $(COV)/annotated $(COV)/itp
+	@$(MAKE) --no-print-directory $(foreach b,$(COV_BUILDS) $(ITP_COV_BUILDS),$(COV)/obj_$(b)/vtb)
 	@$(MAKE) --no-print-directory -j $(COV_JOBS) cov_runs
 	@verilator_coverage --write $(COV)/merged.dat $(COV)/run/*.dat
 	@verilator_coverage --annotate $(COV)/annotated --annotate-all --annotate-min 1 \
 	  $(COV)/merged.dat > $(COV)/annotate.log
-	@python3 dv/cov/report.py $(COV)/merged.dat --goal $(COV_GOAL) > $(COV)/report.txt; rc=$$?; \
-	cat $(COV)/report.txt; \
-	failed=$$(ls $(COV)/run/*.failed 2>/dev/null); \
+	@verilator_coverage --write $(COV)/itp/merged.dat $(COV)/itp/run/*.dat
+	@verilator_coverage --annotate $(COV)/itp/annotated --annotate-all --annotate-min 1 \
+	  $(COV)/itp/merged.dat > $(COV)/itp/annotate.log
+	@python3 dv/cov/report.py $(COV)/merged.dat --goal $(COV_GOAL) --logs $(COV)/run \
+	  --missed $(COV)/missed.txt > $(COV)/report.txt; rc=$$?; \
+	python3 dv/cov/report.py $(COV)/itp/merged.dat --block itp --goal $(COV_GOAL) --logs $(COV)/itp/run \
+	  --missed $(COV)/itp/missed.txt > $(COV)/itp/report.txt; rc_itp=$$?; \
+	echo "Pinite-BPU"; cat $(COV)/report.txt; \
+	echo; echo "Pinite-ITP"; cat $(COV)/itp/report.txt; \
+	failed=$$(ls $(COV)/run/*.failed $(COV)/itp/run/*.failed 2>/dev/null); \
 	[ -z "$$failed" ] || echo "failed runs, see their logs: $${failed//.failed/.log}"; \
-	[ $$rc -eq 0 ] && [ -z "$$failed" ]
+	[ $$rc -eq 0 ] && [ $$rc_itp -eq 0 ] && [ -z "$$failed" ]

@@ -48,6 +48,8 @@ TESTS += itp_uq_full
 itp_uq_full_CMD = $(ITP_TB) --seed 122 +TEST=uq_full
 TESTS += itp_commit_order
 itp_commit_order_CMD = $(ITP_TB) --seed 123 +TEST=commit_order
+TESTS += itp_stall_counter_write
+itp_stall_counter_write_CMD = $(ITP_TB) --seed 124 +TEST=stall_counter_write
 
 # Small size
 TESTS += itp_random_small

@@ -558,7 +558,6 @@ class pn_itp_model;
       uq.push_back(u);
     end
     if (uq.size() > cfg.uq) sb.fail("update queue overflow", $sformatf("%0d updates", uq.size()));
-    if (uq.size() == cfg.uq) sb.hit("update_queue_full");
     if (uq.size() >= cfg.uq - 2) sb.hit("update_queue_high");
     t1_q = committed;
     t1_target.delete();

@@ -35,6 +35,7 @@ class pn_itp_tests;
       "gaps_redirects": gaps_redirects();
       "uq_full": uq_full();
       "commit_order": commit_order();
+      "stall_counter_write": stall_counter_write();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
     env.finish();
@@ -684,6 +685,34 @@ class pn_itp_tests;
     env.sb.require("update_queue_high", 10);
     env.sb.require("retire_stall", 10);
     env.sb.require("status_read_queue_busy");
+  endtask
+
+  // Counter writes that meet retire stalls and commits
+  task stall_counter_write();
+    env.fe.p_valid = 100;
+    env.fe.p_ind = 100;
+    env.be.quiet();
+    env.be.res_delay_max = 4;
+    env.be.cmt_delay_min = 1;
+    env.be.cmt_delay_max = 4;
+    env.be.p_commit = 100;
+    env.be.p_commit2 = 100;
+    env.apb.p_gap = 0;
+    for (int k = 0; k < 30; k++) begin
+      env.be.commit_on = 0;
+      env.run($urandom_range(20, 40));
+      env.be.commit_on = 1;
+      for (int n = 0; n < 8; n++) begin
+        void'(env.apb.add(1, ITP_NSTALL, $urandom));
+        void'(env.apb.add(1, ITP_NCMT, $urandom));
+      end
+      void'(env.apb.add(0, ITP_NSTALL));
+      void'(env.apb.add(0, ITP_NCMT));
+      env.run($urandom_range(30, 50));
+    end
+    env.sb.require("retire_stall", 10);
+    env.sb.require("counter_event_lost_to_write", 10);
+    env.sb.require("counter_read_nonzero", 10);
   endtask
 
   // Random front-end gaps with redirects
