@@ -84,12 +84,12 @@ described in `tools/README.rst`.
 | `make test` | every unit and top-level test of both blocks, with assertions on |
 | `make elab` | whole-design check of both blocks for latches, loops, undriven and multiply driven nets |
 | `make mutants` | the planted-fault table of both blocks run against its tests |
-| `make formal` | SymbiYosys proofs of Pinite-BPU at h = 3 and n = 8 |
-| `make coverage` | line, branch and control-net toggle coverage of Pinite-BPU with Verilator |
+| `make formal` | SymbiYosys proofs of both blocks at their small sizes |
+| `make coverage` | line, branch and control-net toggle coverage of both blocks with Verilator |
 | `make targets` | every trace of both blocks at full length, with the target figures |
 | `make synth` | full-size synthesis of Pinite-BPU at 400 MHz against the ASAP7 slow corner |
 | `make synth_itp` | the same for Pinite-ITP |
-| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs of the H = 7 configuration (outside CI) |
+| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs, of Pinite-BPU at H = 7 and of Pinite-ITP whole at full size (`make pnr_itp` alone, outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
 | `make traces` | the program, threshold, throughput and indirect-branch traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
@@ -218,6 +218,10 @@ answer (`doc/workloads.rst`).
 | Accuracy | at least 95% after a 10,000-branch warm-up on interpreter traces, with random front-end gaps and with redirects | 97.74%, 100.00%, 99.67% and 99.32% on interp_1, interp_2, interp_3 and interp_central_1, and 96.60%, 100.00%, 99.67% and 99.32% with gaps and events | `make targets` (itp_accuracy_\*) |
 | Clock | 400 MHz, ASAP7 slow corner, 250 ps setup margin | met by the synthesis layout estimate with the margin and 11 ps beyond it. The worst path runs from `pn_isqa_tag` to `pn_ireq_ready_p0`, and both critical paths of the plan keep at least 32 ps beyond the margin | `make synth_itp` |
 | Size | | 59,825 cells, 12,143 registers and 12 fakeregfile_128x64 in 11,927 um2 | `make synth_itp` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | whole block at full size, with 58,923 cells after synthesis and 73,750 after layout plus 12 macros, in 55.4% of a 23,868 um2 core. 74,589 of 74,589 nets routed, 0 DRC violations, setup slack 127 ps (WC) and 589 ps (BC), hold slack 67 ps (WC) and 26 ps (BC) | `make pnr` (pnr_itp) |
+| Equivalence | routed netlist equal to the RTL | proved, with the 12 macros compared at their pins and without the control rule of the checker (see known issues) | `make pnr` (pnr_itp) |
+| Gate level | one top-level test, with the control outputs known after reset | random_mix passes on the synthesized netlist started from unknown state, and the six control outputs are known in all 20,157 cycles after reset | `make pnr` (pnr_itp) |
+| Coverage | 90% of lines, branches and control-net toggles in every unit | 100% of the lines (130), branches (120) and control-net toggles (3,560) that Verilator instruments, in every unit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 waived | `make mutants` |
 
 Mispredictions per thousand indirect branches on the program traces, beside a
@@ -256,8 +260,8 @@ come first.
 - The 250 ps setup margin of `make synth` is a setup uncertainty in synthesis
   only. `make pnr` times the plain clock, and its worst WC setup slack is
   156 ps.
-- The equivalence proof of `make pnr` runs without the control rule of the
-  checker, which stops without an answer at the reset synchronizer, so
+- The equivalence proofs of `make pnr` run without the control rule of the
+  checker, for both blocks, which stops without an answer at the reset synchronizer, so
   glitches on clocks and clears are not looked for. The sign-off report checks
   instead that clock and clear nets hold only buffers and inverters.
 - Gate-level runs use a netlist that keeps `pn_wgt`, `pn_sum` and `pn_trn` as
@@ -314,9 +318,13 @@ come first.
 - A Pinite-ITP redirect whose youngest survivor fills the ring, with no commit
   in its cycle, waits for a commit. The specification counts this as a
   ring-full stall, not a bubble.
-- The simulator reports no cover properties, so the meeting-point covers of
-  the Pinite-ITP protocol checker are not counted until the block has a
-  coverage run.
+- The simulator reports no cover properties, so the covers of the Pinite-ITP
+  checkers are counted under Verilator (`make coverage`), where every one is
+  reached.
+- The Pinite-ITP gate-level run uses a netlist that keeps `pn_itab` as a
+  module, so that the table writes stay named for the scoreboard. The unit
+  checkers and the invariant checkers, which read internal signals, do not
+  run there.
 - The Pinite-ITP commit credits count the update queue without the apply of
   the same cycle, so at most UQ - 2 of its eight entries are ever in use. The
   retire-stall target is met with six, and the spare two cost area only.
