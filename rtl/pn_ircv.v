@@ -103,7 +103,7 @@ module pn_ircv #(
   wire [TAG_W-1:0] pn_ircv_head_tag = pn_itrk_head_q[TAG_W-1:0];
   wire [TAG_W-1:0] pn_ircv_last_tag = pn_ircv_head_tag - 1'b1;  // age RING - 1
 
-  function pn_ircv_no_younger;
+  function automatic pn_ircv_no_younger;
     input [TAG_W-1:0] tag;
     input [TAG_W-1:0] than;
     input [TAG_W-1:0] head;

@@ -7,7 +7,7 @@ localparam integer IDX_STEP = 1;
 localparam integer TAG_STEP = 3;
 
 // FIELD FOLDS
-function [T0_W-1:0] pn_itp_t0_index;
+function automatic [T0_W-1:0] pn_itp_t0_index;
   input [PC_W-1:0] pc;
   integer b;
   begin
@@ -16,7 +16,7 @@ function [T0_W-1:0] pn_itp_t0_index;
   end
 endfunction
 
-function [TAB_W-1:0] pn_itp_pc_index;
+function automatic [TAB_W-1:0] pn_itp_pc_index;
   input [PC_W-1:0] pc;
   integer b;
   begin
@@ -25,7 +25,7 @@ function [TAB_W-1:0] pn_itp_pc_index;
   end
 endfunction
 
-function [ITAG_W-1:0] pn_itp_pc_tag;
+function automatic [ITAG_W-1:0] pn_itp_pc_tag;
   input [PC_W-1:0] pc;
   integer b;
   begin
@@ -35,7 +35,7 @@ function [ITAG_W-1:0] pn_itp_pc_tag;
   end
 endfunction
 
-function [CHUNK_W-1:0] pn_itp_chunk;
+function automatic [CHUNK_W-1:0] pn_itp_chunk;
   input [TGT_W-1:0] target;
   integer b;
   begin
@@ -45,7 +45,7 @@ function [CHUNK_W-1:0] pn_itp_chunk;
 endfunction
 
 // CHUNK PLACEMENT
-function [TAB_W-1:0] pn_itp_place_index;
+function automatic [TAB_W-1:0] pn_itp_place_index;
   input [CHUNK_W-1:0] chunk;
   input integer position;
   integer b;
@@ -57,7 +57,7 @@ function [TAB_W-1:0] pn_itp_place_index;
   end
 endfunction
 
-function [ITAG_W-1:0] pn_itp_place_tag;
+function automatic [ITAG_W-1:0] pn_itp_place_tag;
   input [CHUNK_W-1:0] chunk;
   input integer position;
   integer b;
@@ -71,7 +71,7 @@ endfunction
 
 // HISTORY FOLDS
 // Table k (1 to NT) folds the newest 2^(k-1) chunks.
-function [FOLD_W-1:0] pn_itp_fold;
+function automatic [FOLD_W-1:0] pn_itp_fold;
   input [HIST_W-1:0] history;
   integer k;
   integer i;
@@ -94,7 +94,7 @@ endfunction
 
 // Folds of {history, chunk} shifted by one chunk: the old fold moves up one
 // position, the chunk leaving each window is taken out, the new one goes in.
-function [FOLD_W-1:0] pn_itp_fold_shift;
+function automatic [FOLD_W-1:0] pn_itp_fold_shift;
   input [FOLD_W-1:0] fold;
   input [HIST_W-1:0] history;
   input [CHUNK_W-1:0] chunk;
