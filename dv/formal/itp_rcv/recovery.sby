@@ -20,11 +20,6 @@ prove: smtbmc bitwuzla
 bmc: read_slang -I . -f files.f --top pn_itp_rcv_formal
 cover: read_slang -I . -f files.f --top pn_itp_rcv_formal
 prove: read_slang -I . -D INDUCTION -f files.f --top pn_itp_rcv_formal
-# The front end gives the calls of pn_itp_chunk in the three always blocks
-# of pn_itab one shared wire for each local of the function, and opt_clean
-# would then short their bypass registers. The check below stops the run if
-# such a wire appears anywhere else.
-delete w:*.pn_itp_chunk.*
 chformal -assert -remove a:src=*pn_itp_rcv_formal_chk.sv*
 prep -flatten -top pn_itp_rcv_formal
 check -assert
