@@ -124,8 +124,96 @@ of ``pn_itab`` that only the small size builds, so it runs against
 ``itab_unit_small``. M49 is waived (README, Known issues). Every other row is
 killed.
 
-Not yet run
------------
+Formal
+------
 
-The block has no formal proofs, no coverage run and no gate-level run, so no
-figure of those is claimed here.
+``make formal`` runs the Pinite-ITP proofs at T0_W = 3, NT = 2, TAB_W = 3,
+RING_W = 2 and UQ_W = 2, on the whole block with free port inputs. The
+assumptions state only the protocol of the core: resolutions and commits
+after the response of their branch, one resolution a branch, commit targets
+equal to redirect targets, no winning event with fewer survivors than the
+commits of its cycle, APB3, and resets at any time.
+
+``dv/formal/itp_rcv`` checks recovery through the shadow checker
+``dv/sva/pn_itp_rcv_formal_chk.sv``, which also runs in every top-level test.
+It rebuilds the path from the ports alone, with its own chunk and fold
+functions, and keeps the chunk of every live tag and the committed history.
+
+=====================  ==========================================================
+assertion              property
+=====================  ==========================================================
+``ok_sph_recovery``    after a winning event, and after a flush and its reload
+                       cycle, SPH and its folds equal the history along the
+                       surviving path
+``ok_sph_path``,       the same in every cycle but the one right after a flush
+``ok_fold_path``
+``ok_rollback``,       rollback, survivors, corrected chunk and the redirect term
+``ok_keep``,           are those of the event the specification names as winner
+``ok_fix``,
+``ok_room``
+``ok_ready``           request ready as a whole
+``ok_response``        response valid, slot and tag
+=====================  ==========================================================
+
+The task ``prove`` closes all of them by k-induction in about 20 seconds, with
+the table read data left free, which proves them for any table contents, and
+``bmc`` runs them to depth 20. Reset, the synchronizer and the eight-cycle
+sweep end at cycle 11, so depth 20 reaches a full ring with each kind of
+recovery and the update queue at its highest level, which the task ``cover``
+shows on the real tables (by hand, outside CI). Twelve faults planted in
+copies of the RTL, among them a missing corrected-chunk bypass into CPH, each
+made ``bmc`` fail.
+
+``dv/formal/itp_upd`` checks training against a shadow in its harness: the
+ring and the commits that take effect, worked out from the ports, a queue of
+the committed branches pushed in their T1 cycle while ENABLE is 1, with the
+lookup each one read and its actual target, and the u bits as every earlier
+update left them.
+
+==============================================  ===============  =====================
+property                                        task             mode
+==============================================  ===============  =====================
+the commits that take effect are the takes,     ``training``     ``prove``, unbounded
+and the queue level equals pushes less          ``prove``        (abc pdr, about 10 s)
+applies and never exceeds UQ
+one write set a cycle exactly while the queue   ``training``     ``bmc``, depth 13
+holds an update, and its indices, tags,         ``bmc``
+tables and targets are those of the branch at
+the head of the shadow queue, so no update is
+lost or duplicated
+ctr written as the recorded ctr stepped with    ``saturate``     ``bmc``, depth 12
+saturation (0 for a new entry), never 3 to 0    ``bmc``
+or 0 to 3, and u bits by the rule or held
+==============================================  ===============  =====================
+
+The bounded tasks start the tables from any contents, since they cut the
+clear sweep, and reach a full ring with a recovery at cycle 8 and the deepest
+queue at cycle 10. Depth 13 checks every cycle through 11, and depth 12
+reaches a provider at ctr 3 and at ctr 0 and a blocked allocation at cycles 7
+and 8, which the ``cover`` tasks show (by hand, outside CI). The identity and
+saturation properties did not close unbounded within five minutes. Every one
+of them is also a concurrent assertion of ``pn_itp_inv_chk``, ``pn_iupd_chk``
+or ``pn_itab_chk``, which run in every simulation. Twenty-one faults planted
+in copies of the RTL were each caught.
+
+Coverage
+--------
+
+``make coverage`` builds the Pinite-ITP testbench in Verilator at the full and
+the small size, and the table and update unit testbenches, runs the tests that
+add coverage, and reports Pinite-ITP apart from Pinite-BPU
+(``build/cov/itp``). Every Pinite-ITP unit reaches 100% of the lines,
+branches and control-net toggles that Verilator instruments. Data nets and
+constant bits are left out by the rules of ``dv/cov/exclusions.txt``, each
+with its reason. ``itp_stall_counter_write`` was added to reach a counter
+write in a stall cycle.
+
+Gate level
+----------
+
+``make pnr`` runs ``random_mix`` (seed 102) on the synthesized netlist of the
+whole block, with ``pn_itab`` kept as a module so that its table writes stay
+named for the scoreboard, from unknown register and memory contents.
+``dv/gl/pn_itp_known_chk.sv`` checks that the six control outputs are known
+in every cycle after reset. The unit and invariant checkers read internal
+signals and do not run on the netlist.

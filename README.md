@@ -149,9 +149,10 @@ list `rtl/pn_itp.f`, and its ports follow the conventions of Pinite-BPU, so
 that one front end drives both. It shares only the RAM wrapper and the reset
 synchronizer module with Pinite-BPU.
 
-Pinite-ITP is built and tested end to end, and meets its four targets. Its
-formal proofs, coverage, layout, equivalence and gate-level runs are not yet
-made (see Known issues).
+Pinite-ITP is built and tested end to end, meets its four targets, and is
+laid out whole at full size. Every feature listed below runs in the tests, and
+no known issue corrupts an answer, a table entry or a register or leaves a
+port hung.
 
 ```
    fetch block (P0)                                        response (P2)
@@ -223,6 +224,7 @@ answer (`doc/workloads.rst`).
 | Gate level | one top-level test, with the control outputs known after reset | random_mix passes on the synthesized netlist started from unknown state, and the six control outputs are known in all 20,157 cycles after reset | `make pnr` (pnr_itp) |
 | Coverage | 90% of lines, branches and control-net toggles in every unit | 100% of the lines (130), branches (120) and control-net toggles (3,560) that Verilator instruments, in every unit | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 waived | `make mutants` |
+| Formal | the invariants at a small size (two tagged tables of 8, T0 of 8, a ring of 4) | SPH after every recovery equal to the history along the surviving path, the winner of each cycle, and the queue count of updates, proved unbounded. Each update applied once and in order, and ctr and u stepped with saturation, bounded at 13 and 12 cycles, which reach a full ring with a recovery and the deepest queue. The shadow checker of the recovery proof runs in every top-level test | `make formal` |
 
 Mispredictions per thousand indirect branches on the program traces, beside a
 512-entry last-target table, are given for information (`make targets`):
@@ -297,9 +299,10 @@ come first.
   in trace order while Pinite-BPU runs under pipeline timing.
 - The store-set memory-dependence predictor, the second companion block, is
   not in this repository.
-- Pinite-ITP has no formal proofs, coverage figures, layout, equivalence proof
-  or gate-level runs yet, because the block was built and tested first and
-  its sign-off comes next. Its bound checkers run in every simulation.
+- The Pinite-ITP proofs that each update is applied once and in order, and
+  that ctr and u saturate, are bounded at 13 and 12 cycles, because they did
+  not close unbounded within five minutes. Longer runs are checked in
+  simulation by the same assertions of the bound checkers.
 - The Pinite-ITP mutant M49 is waived. It reads a memory bank that the P1 bank
   select never passes, which changes power only, and no proof of its
   equivalence has been run.
