@@ -6,16 +6,16 @@ other. Pinite-BPU predicts the direction of conditional branches, and
 Pinite-ITP, its first companion, predicts the targets of indirect jumps and
 calls (section Pinite-ITP below).
 
+This is release 1.1, which adds Pinite-ITP to release 1.0 of Pinite-BPU. In
+both blocks every listed feature is built and runs in the tests, and no known
+issue corrupts a prediction, a table or a register or leaves a port hung. The
+known issues at the end are performance findings and limits of the proofs,
+the layout and the gate-level runs.
+
 Pinite-BPU is a conditional-branch direction predictor for the front end of an
 eight-wide RV64 core. It implements the fast path-based neural predictor of
 "Fast Path-Based Neural Branch Prediction" (D. A. Jimenez, MICRO-36, sections
 3.2.2 and 3.2.3) in Verilog-2005, for one 400 MHz clock on ASAP7.
-
-Pinite-BPU is release 1.0. Every feature listed below is built and runs in the
-tests, and no known issue corrupts a prediction, a weight or a register or
-leaves a port hung. The known issues at the end are performance findings
-under full training load and limits of the proofs, the layout and the
-gate-level runs.
 
 ```
    fetch block (P0)                                         response (P2)
@@ -72,7 +72,7 @@ the plan is in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, for both blocks where a step covers them, in about
-21 minutes on eight cores. It needs
+20 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -149,10 +149,7 @@ list `rtl/pn_itp.f`, and its ports follow the conventions of Pinite-BPU, so
 that one front end drives both. It shares only the RAM wrapper and the reset
 synchronizer module with Pinite-BPU.
 
-Pinite-ITP is built and tested end to end, meets its four targets, and is
-laid out whole at full size. Every feature listed below runs in the tests, and
-no known issue corrupts an answer, a table entry or a register or leaves a
-port hung.
+Pinite-ITP meets its four targets and is laid out whole at full size.
 
 ```
    fetch block (P0)                                        response (P2)
