@@ -328,3 +328,7 @@ come first.
 - The Pinite-ITP commit credits count the update queue without the apply of
   the same cycle, so at most UQ - 2 of its eight entries are ever in use. The
   retire-stall target is met with six, and the spare two cost area only.
+- The sweep term of the Pinite-ITP redirect ready term can never change it,
+  because no tag is live in the sweep and squash-all is already held off
+  there. It is kept as the specification states it, and a mutant on it could
+  only be proved equivalent or waived.
