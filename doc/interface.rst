@@ -1,8 +1,8 @@
 Interface specification
 =======================
 
-The two blocks of this repository are specified in their own chapters. They
-share no state, and each can be used without the other.
+The three blocks of this repository are specified in their own chapters. They
+share no state, and each can be used without the others.
 
 Pinite-BPU
 ----------
@@ -941,3 +941,451 @@ The block is built to these targets, which ``make targets`` measures:
 
 Mispredictions per thousand indirect branches on the program traces are
 printed beside a 512-entry last-target table, as information.
+
+Pinite-MDP
+----------
+
+Pinite-MDP is a store-set memory-dependence predictor for the load-store unit
+of the same core. At dispatch it tells each load which older in-flight store it
+must wait for, and each store which older store of its set it follows, so that
+loads issue early without memory-order violations. It follows "Memory
+Dependence Prediction using Store Sets" (G. Z. Chrysos and J. S. Emer, ISCA-25,
+1998): a PC-indexed store set identifier table (SSIT) maps loads and stores to
+a store set identifier (SSID), a load waits for the youngest unissued store of
+its set, and the stores of a set are chained in order. The rules below are the
+block's own, made deterministic so that every answer is exact. The block has
+its own ports, registers and reset, and its ports follow the conventions of
+the other two blocks.
+
+Cycles, transfers and edges are as in the Pinite-BPU chapter. Where the RTL
+and this chapter disagree, the chapter decides.
+
+Parameters
+~~~~~~~~~~
+
+These are the parameters of ``pn_mdp``, with the delivered values. Proofs and
+models run at a smaller size (SLOTS = 2, SSIT_W = 4, SSID_W = 2, SQ_W = 2).
+
+========  =======  ==========================================================
+name      value    meaning
+========  =======  ==========================================================
+SLOTS     4        memory operations in a dispatch group, in program order
+SSIT_W    12       SSIT has 2^SSIT_W entries
+SSID_W    7        store set identifier, 2^SSID_W sets
+SQ_W      6        the core's store queue has SQ = 2^SQ_W entries
+VQ_W      2        the violation queue has VQ = 2^VQ_W entries
+========  =======  ==========================================================
+
+``rtl/pn_mdp_params.vh`` derives or fixes these sizes:
+
+========  =======  ==========================================================
+name      value    meaning
+========  =======  ==========================================================
+PC_W      38       PC bits 38:1
+ISSUE     2        store-issue ports
+STAG_W    7        store tag {wrap, index}, SQ_W + 1
+ENTRY_W   8        SSIT entry {valid, SSID}, valid in the top bit
+LANES     8        SSIT entries in one table word
+WORD_W    64       table word, LANES * ENTRY_W, entry k in bits k*ENTRY_W up
+WORDS     512      table words, 2^SSIT_W / LANES
+APB_AW    12       APB address
+APB_DW    32       APB data
+========  =======  ==========================================================
+
+Ports
+~~~~~
+
+All ports are synchronous to ``clk``. A field with one entry per slot or issue
+port packs entry 1 above entry 0, and slot 0 is the oldest operation of a
+group. PCs are carried as bits 38:1 of the byte address.
+
+==========================  ===  ============  ==========================================
+port                        dir  width         function
+==========================  ===  ============  ==========================================
+clk                         in   1             core clock, 400 MHz
+rst_n                       in   1             asynchronous reset, active low
+pn_mreq_valid_d0            in   1             dispatch group offered
+pn_mreq_ready_d0            out  1             dispatch group accepted when valid is high
+pn_mreq_slot_valid_d0       in   SLOTS         the slot holds a load or store
+pn_mreq_slot_store_d0       in   SLOTS         the slot holds a store (else a load)
+pn_mreq_slot_pc_d0          in   SLOTS*PC_W    PC of each slot, bits 38:1
+pn_mreq_slot_tag_d0         in   SLOTS*STAG_W  store tag of each store slot
+pn_mrsp_valid_d2            out  1             answer to the group accepted two cycles
+                                               earlier
+pn_mrsp_slot_valid_d2       out  SLOTS         the slot was valid
+pn_mrsp_wait_d2             out  SLOTS         the operation must wait for a store
+pn_mrsp_tag_d2              out  SLOTS*STAG_W  store tag to wait for
+pn_missue_valid             in   ISSUE         store issue on port 1, port 0
+pn_missue_tag               in   ISSUE*STAG_W  tag of each issued store
+pn_msquash_valid            in   1             squash of stores from a tag on
+pn_msquash_tag              in   STAG_W        F, the oldest squashed store
+pn_mflush                   in   1             flush of every store
+pn_mvio_valid               in   1             memory-order violation offered
+pn_mvio_ready               out  1             violation accepted when valid is high
+pn_mvio_load_pc             in   PC_W          PC of the load that read too early
+pn_mvio_store_pc            in   PC_W          PC of the store it should have waited for
+pn_mapb_psel                in   1             APB3 select
+pn_mapb_penable             in   1             APB3 enable
+pn_mapb_pwrite              in   1             APB3 write
+pn_mapb_paddr               in   APB_AW        APB3 byte address
+pn_mapb_pwdata              in   APB_DW        APB3 write data
+pn_mapb_prdata              out  APB_DW        APB3 read data
+pn_mapb_pready              out  1             APB3 ready
+pn_mapb_pslverr             out  1             APB3 error
+==========================  ===  ============  ==========================================
+
+Every output comes straight from a register. Inputs may arrive as late as 30%
+of the cycle after the clock edge, and outputs are due by 70% of the cycle.
+
+Table index and store sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every load and store reads SSIT at the index of its PC. The index is the XOR of
+the SSIT_W-bit fields of PC[38:1], cut from bit 1 upwards with the last field
+zero-extended. At the delivered size::
+
+  index = PC[12:1] ^ PC[24:13] ^ PC[36:25] ^ {10'b0, PC[38:37]}
+
+The entry sits in word index[SSIT_W-1:3], lane index[2:0]. An entry is
+{valid, SSID}. An operation whose entry is valid belongs to the store set
+SSID, and an operation whose entry is invalid belongs to no set.
+
+A new store set gets the SSID formed from the load PC by the same fold to
+SSID_W bits::
+
+  new_ssid = PC[7:1] ^ PC[14:8] ^ PC[21:15] ^ PC[28:22] ^ PC[35:29] ^ {4'b0, PC[38:36]}
+
+An operation is looked up as belonging to no set, whatever its entry, when its
+group is accepted in a cycle in which CTRL.ENABLE is 0 or a sweep writes the
+table (see The clear sweeps).
+
+Dispatch and answer
+~~~~~~~~~~~~~~~~~~~
+
+A dispatch group carries up to SLOTS memory operations in program order, slot 0
+oldest. Any pattern of valid slots is allowed, and a group with no valid slot
+is accepted and answered like any other. Each store slot carries its store
+tag. ``pn_mreq_ready_d0`` is high in every cycle after reset (see Reset), so a
+group is accepted in every cycle in which valid is high.
+
+A group accepted in cycle c is answered in cycle c + 2 with
+``pn_mrsp_valid_d2`` high, unless it is killed by a squash or flush in cycle
+c + 1 or by a reset. The answer has no ready. For each valid slot,
+``pn_mrsp_slot_valid_d2`` is high, and ``pn_mrsp_wait_d2`` and
+``pn_mrsp_tag_d2`` name the store the operation must wait for, or no store.
+Every field of a slot that is not valid, the tag of a slot that does not wait
+and every field in a cycle without an answer are zero.
+
+The answer of an operation with a set X is the youngest store that is older
+than the operation, belongs to X and has not issued, found as follows:
+
+#. If a store slot before it in its own group belongs to X, the answer is the
+   last such slot (the nearest older one).
+#. Otherwise, if the tracker holds stores of X at the start of cycle c + 1 that
+   do not issue in cycle c + 1, the answer is the youngest of them.
+#. Otherwise the operation does not wait.
+
+An operation with no set does not wait. Loads and stores are answered by the
+same rule, so each store of a set waits for the previous store of the set.
+
+Store tracker
+~~~~~~~~~~~~~
+
+The tracker holds the stores dispatched since the last reset or flush that
+have been answered or are being answered, and that have not issued or been
+squashed. Each store is held with the set it was looked up with, or with no
+set, in which case it is never named in an answer. The stores of a group
+accepted in cycle c enter the tracker at the end of cycle c + 1 unless the group
+is killed. Program order among tracked stores is the order of their tags: the
+store with tag T2 is younger than the one with T1 when (T2 - T1) mod 2^STAG_W
+is below SQ.
+
+The tail is the tag of the youngest store that has entered the tracker since
+the last reset or flush and has not been squashed. A squash sets the tail to
+F - 1. After a reset or flush the tail is unset until a store enters or a
+squash arrives.
+
+Store issue. In each cycle up to ISSUE stores issue on ``pn_missue_*``, which
+means that their address and data are available to loads. An issued store
+leaves the tracker at the end of the cycle. An issue whose tag is not tracked is
+ignored, so traffic held across a reset cannot corrupt the tracker. The search
+of rule 2 above leaves out the stores that issue in its own cycle, c + 1, so
+an answer never names a store that issued before the answer's cycle. A store
+that issues in the answer's cycle, c + 2, can be named, and the core must
+count that wait as met from its own issue broadcast.
+
+Squash. A squash in cycle t names F, the oldest squashed store. The tracked
+stores from F to the tail leave the tracker at the end of t, and the tail
+becomes F - 1. The squashed count is (tail + 1 - F) mod 2^STAG_W, which must
+be at most SQ, so F = tail + 1 squashes nothing. A squash in cycle t kills the
+group in D1 (accepted in t - 1), which gets no answer and puts no store in the
+tracker. The core must only squash from an operation that has executed, so a
+squash in cycle t is older than every operation accepted in cycle t - 1, and
+F is at most the first store tag of that group. The group accepted in cycle
+t belongs to the new path and is looked up in cycle t + 1 with the tracker
+after the squash. The first store dispatched after a squash takes the tag F.
+
+Flush. A flush in cycle t empties the tracker at the end of t, unsets the tail
+and kills the group accepted in t - 1. The group accepted in t is on the new
+path. The first store after a flush may take any tag.
+
+Store tags are consecutive in program order, across groups, because the core
+allocates its store queue in order. Because every answer names an older store
+and a squash removes a suffix of program order, an operation that survives a
+squash names only a store that survives it.
+
+The core's duties
+~~~~~~~~~~~~~~~~~
+
+The block only predicts. The core holds each operation that waits until the
+named store issues, and it must honour the waits of stores too, because a load
+that waits for the youngest store of its set relies on the older stores of
+the set having issued first. Every wait names an older store that is tracked,
+so the waits point backwards in program order and cannot form a cycle, and the
+oldest waiting operation can always proceed once its store issues. The core
+detects the violations that remain and reports them on ``pn_mvio_*``. A store
+must not issue before its answer's cycle, because the tracker takes it only at
+the end of its D1 cycle.
+
+Training
+~~~~~~~~
+
+A violation names the PC L of a load that read memory before an older store to
+an overlapping address wrote it, and the PC S of that store. Violations are
+accepted on a valid/ready port. ``pn_mvio_ready`` is a register, high in cycle
+t when the queue held fewer than VQ violations at the end of cycle t - 1 (and
+low in reset and in the first cycle after it). A violation accepted in a cycle
+in which CTRL.ENABLE is 0 is dropped. The others enter the violation queue in
+order and are trained one at a time in arrival order.
+
+For each violation, let eL and eS be the entries at the indices of L and S as
+left by every earlier violation and sweep. Then:
+
+* neither is valid: both become {1, new_ssid(L)};
+* only one is valid: the other becomes a copy of it;
+* both are valid with different SSIDs: the one with the larger SSID takes the
+  smaller SSID, and only that entry changes;
+* both are valid with the same SSID: nothing changes.
+
+When L and S have the same index the entry is handled once, as eL.
+
+Schedule. Violation v starts training in the first cycle s_v at or after
+a_v + 1 (a_v is its acceptance cycle) in which v is the oldest queued
+violation, the previous violation started in s_v - 2 or earlier, and no sweep
+is pending or running. It leaves the queue at the end of s_v and occupies the
+training pipeline in cycles s_v to s_v + 4, so back-to-back violations are
+taken one every two cycles. Its table writes are made in cycle s_v + 3 (the
+word of the first changed entry, the load's when both change) and, when a
+second word changes, in cycle s_v + 4.
+
+Each write goes to every copy of the table. It carries the whole new word, as
+left by every earlier write with this violation's changes applied, and a mask
+of the changed entries. The testbench observes the writes on the table write
+interface of the microarchitecture note and checks word, mask and data.
+
+Visibility. A group accepted in cycle c is looked up with every table write made
+in cycle c or earlier and with none made later, whatever the memory returns for
+a word written in the cycle of the read.
+
+The clear sweeps
+~~~~~~~~~~~~~~~~
+
+A sweep writes every word of the table to zero, one word a cycle in word
+order, so it takes WORDS cycles (512). A sweep is requested in these cycles:
+
+* after reset, with its first write in cycle 0 (see Reset);
+* in cycle a + 1, by a write of CTRL with CLEAR set whose access phase is
+  cycle a;
+* in cycle b + 2^N when CLEAR_LOG2 holds N > 0, where b is the later of the
+  last write cycle of the last sweep and the access cycle of the last write of
+  CLEAR_LOG2.
+
+A request in a cycle in which a sweep is already pending or running is
+dropped, and so is an interval request in the access cycle of a CLEAR_LOG2
+write. A request in cycle r makes the sweep pending from cycle r + 1. The
+sweep starts in the first cycle p at or after r + 1 in which no violation
+occupies the training pipeline, and its writes are made in cycles p + 1 to
+p + WORDS. A pending sweep holds back every violation that has not started, so
+the violation in training finishes its writes first and queued ones wait until
+the sweep ends. STATUS.SWEEP_BUSY is 1 while a sweep is pending or running.
+
+Groups accepted in a cycle in which a sweep writes are looked up as belonging
+to no set, so no answer depends on a partly cleared table. Their stores are
+tracked with no set. Answers, tracking, issues, squashes and the violation
+port go on as usual during a sweep.
+
+Enable
+~~~~~~
+
+While CTRL.ENABLE is 0, every operation is looked up as belonging to no set,
+so every answer is no wait and every store is tracked with no set (a store
+that never waited must not head a chain once ENABLE returns to 1), and
+violations are accepted and dropped. Tracking, issues, squashes and sweeps go
+on. A CTRL write whose access phase is cycle a takes effect in cycle a + 1, so
+it governs groups and violations accepted in cycle a + 1 or later.
+
+Registers
+~~~~~~~~~
+
+The registers sit on an APB3 slave with zero wait states, which behaves as the
+slaves of the other blocks do: ``pn_mapb_pready`` is low during reset and in
+the first cycle after it and high in every other cycle, so a transfer whose
+access phase falls in that first cycle gets one wait state, and a write
+completes in the cycle in which ``pn_mapb_pready`` is high. Addresses are byte
+addresses, and every register is 32 bits wide and word aligned. The C header
+is ``include/pinite_mdp_regs.h``.
+
+========  ===========  ======  ==========  ============================================
+offset    name         access  reset       contents
+========  ===========  ======  ==========  ============================================
+0x000     CTRL         RW      0x00000001  enable and clear
+0x004     CLEAR_LOG2   RW      0x00000014  periodic clear interval
+0x008     STATUS       RO      0x00000001  sweep and violation queue state
+0x00C     CONFIG       RO      0x000C2764  parameters of the configuration
+0x010     NLOAD        WC      0x00000000  loads answered
+0x014     NSTORE       WC      0x00000000  stores answered
+0x018     NLOAD_WAIT   WC      0x00000000  loads answered with a wait
+0x01C     NSTORE_WAIT  WC      0x00000000  stores answered with a wait
+0x020     NVIOL        WC      0x00000000  violations accepted
+0x024     NVSTALL      WC      0x00000000  violation stall cycles
+0x028     NSWEEP       WC      0x00000000  sweeps
+========  ===========  ======  ==========  ============================================
+
+===========  ======  ============  ======  =======  ===============================================
+register     bits    field         access  reset    meaning
+===========  ======  ============  ======  =======  ===============================================
+CTRL         0       ENABLE        RW      1        predict and train when 1
+CTRL         1       CLEAR         W       0        a write of 1 requests a sweep, reads 0
+CLEAR_LOG2   4:0     N             RW      20       periodic sweep every 2^N cycles, 0 for none
+STATUS       0       SWEEP_BUSY    RO      1        a sweep is pending or running
+STATUS       10:8    VQ_LEVEL      RO      0        violations in the queue
+CONFIG       3:0     SLOTS         RO      4        parameter SLOTS
+CONFIG       7:4     SQ_W          RO      6        parameter SQ_W
+CONFIG       11:8    SSID_W        RO      7        parameter SSID_W
+CONFIG       15:12   VQ_W          RO      2        parameter VQ_W
+CONFIG       20:16   SSIT_W        RO      12       parameter SSIT_W
+NLOAD        31:0    COUNT         WC      0        answered slots holding a load
+NSTORE       31:0    COUNT         WC      0        answered slots holding a store
+NLOAD_WAIT   31:0    COUNT         WC      0        answered loads with ``pn_mrsp_wait_d2``
+NSTORE_WAIT  31:0    COUNT         WC      0        answered stores with ``pn_mrsp_wait_d2``
+NVIOL        31:0    COUNT         WC      0        violations accepted, dropped ones included
+NVSTALL      31:0    COUNT         WC      0        cycles with ``pn_mvio_valid`` high and
+                                                    ``pn_mvio_ready`` low
+NSWEEP       31:0    COUNT         WC      0        sweeps, the one after reset included
+===========  ======  ============  ======  =======  ===============================================
+
+RW is read and write, RO is read only, W is write only, and WC reads the
+counter and clears it on a write of any value. The reset values are those of
+the registers as reset, with STATUS read during the sweep after reset. Bits
+outside these fields are reserved, read as zero and ignore writes. A write to
+STATUS or CONFIG is ignored without error. A transfer to any other offset, or
+to an address whose bits 1:0 are not zero, completes with
+``pn_mapb_pslverr`` high, writes nothing and reads zero.
+
+A write of N to CLEAR_LOG2 stores 0 when N is 0, 10 when N is 1 to 10, 30 when
+N is 30 or 31, and N otherwise, so that sweeps cannot run back to back. Read
+data is the value at the start of the access phase. VQ_LEVEL reads the
+violations queued at the start of the access phase.
+
+The counters count up and wrap at 2^32. NLOAD, NSTORE, NLOAD_WAIT and
+NSTORE_WAIT count in the answer cycle, by up to SLOTS a cycle. NVIOL and
+NVSTALL count in the cycle of the transfer or the stall, and NSWEEP in the
+cycle of the first write of a sweep. A write clears a counter to zero, and an
+increment that falls in the cycle of the write is lost.
+
+Reset
+~~~~~
+
+``rst_n`` asserts asynchronously. Its release is synchronized inside the block
+by two flip-flops, so the block leaves reset at the second rising edge of
+``clk`` after ``rst_n`` rises. While in reset every output is low, the readies
+included, and no port accepts a transfer. In the first cycle after leaving
+reset the readies are still low. Cycle 0 is the next cycle, in which
+``pn_mreq_ready_d0``, ``pn_mvio_ready`` and ``pn_mapb_pready`` rise.
+
+The sweep after reset writes words 0 to WORDS - 1 in cycles 0 to WORDS - 1, so
+groups accepted in those cycles are looked up with no set. After reset the
+tracker is empty, the tail is unset, the violation queue is empty and the
+registers hold their reset values.
+
+A reset of the block alone loses every group accepted and not yet answered,
+and every queued violation. The core must take every operation still waiting
+for its answer when ``pn_mreq_ready_d0`` falls as answered with no wait, which
+is safe because the core detects violations. Stores dispatched before the reset
+are not tracked after it, so their issues and squashes are ignored. The block
+has one clock domain and one reset.
+
+Meeting points
+~~~~~~~~~~~~~~
+
+Where two requests meet on one tracker entry, table word or register in one
+cycle, the outcome is as follows.
+
+=============================================  ==================================================
+requests                                       outcome
+=============================================  ==================================================
+an issue and the D1 search of the same cycle   the search leaves the issued store out
+an issue in the answer cycle of an operation   the answer can name the store, and the wait
+that waits for that store                      counts as met
+issues of one tag on both ports                the store leaves once
+an issue and a squash of one store             the store leaves once
+a squash and a flush                           the flush wins and the tail is unset
+a squash or flush and the group in D1          the group is killed
+a squash or flush and a new group              the group is on the new path and sees the
+                                               tracker after the squash or flush
+a squash and an issue of a store it does not   both take effect
+cover
+a table write and a lookup of that word by a   the lookup sees the write
+group accepted in the same cycle
+a table write and a lookup by a group          the lookup does not see the write
+accepted one cycle earlier
+two violations on one entry                    the later one sees the writes of the earlier
+a violation with L and S at the same index     the entry is handled once, as eL
+a sweep request and a violation in training    the violation finishes its writes first
+a sweep request and queued violations          they start after the sweep
+a sweep request while a sweep is pending or    dropped
+running
+a CLEAR_LOG2 write and an interval request     the write wins, and the interval restarts from
+                                               the write
+a CTRL write and a group or violation          the group or violation uses the old ENABLE
+accepted in its access cycle
+an APB write and a counter event               the write wins
+=============================================  ==================================================
+
+Protocol errors
+~~~~~~~~~~~~~~~
+
+The cases below break the protocol of the core, and the block's behaviour is
+undefined in them. Bound assertions in the testbench flag each of them.
+
+* A store tag that is not the previous store's tag plus one modulo
+  2^STAG_W, other than the first store after reset or a flush. After a squash
+  the next store must take the tag F.
+* A store entering the tracker at an index whose entry still holds a tracked
+  store, which means more than SQ stores in flight.
+* A squash with a squashed count above SQ, or with F above the first store tag
+  of the group accepted in the previous cycle (F must be older than every
+  operation of that group).
+* An issue of a store before its answer cycle, or after the cycle in which it
+  issued, was squashed or flushed. Its tag may have been given to a younger
+  store since, which the issue would then remove.
+
+Targets
+~~~~~~~
+
+The block is built to these targets, which ``make targets`` measures:
+
+* Throughput: one dispatch group accepted every cycle after the reset sweep,
+  with no refused cycle, over 100,000 groups of one to four memory operations
+  (2.5 on average, 35% stores), with store issues after random delays,
+  squashes, flushes and violations in the stream. Every group that is not
+  killed is answered two cycles after acceptance.
+* Violation intake: one violation taken every two cycles, sustained, measured
+  with back-to-back violations.
+* Accuracy: at most one memory-order violation per 1,000 loads after a
+  10,000-load warm-up, on the synthetic dependence traces run through the
+  back-end model with random address and data delays.
+
+Violations per 1,000 loads and the share of loads told to wait for a store
+they do not overlap are printed on the synthetic and program traces, beside
+never waiting and waiting for every older store, as information.
