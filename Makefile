@@ -13,7 +13,7 @@ TESTS :=
 TARGET_TESTS :=
 -include $(sort $(wildcard dv/mk/*.mk))
 
-.PHONY: ci lint test elab synth synth_itp pnr formal mutants clean FORCE
+.PHONY: ci lint test elab synth synth_itp synth_mdp pnr formal mutants clean FORCE
 
 # The steps run one after another, each with every job slot, and a failing
 # step does not stop the later ones.
@@ -30,7 +30,9 @@ ci:
 # LINT
 ITP_F := rtl/pn_itp.f
 ITP_SMALL := T0_W=3 NT=2 TAB_W=3 RING_W=2 UQ_W=2
-LINT_BUILDS := full full_asap7 small itp_full itp_asap7 itp_small
+MDP_F := rtl/pn_mdp.f
+MDP_SMALL := SLOTS=2 SSIT_W=4 SSID_W=2 SQ_W=2 VQ_W=2
+LINT_BUILDS := full full_asap7 small itp_full itp_asap7 itp_small mdp_full mdp_asap7 mdp_small
 full_DEFS :=
 full_PARAMS :=
 small_DEFS :=
@@ -43,8 +45,14 @@ itp_asap7_DEFS := PN_ASAP7
 itp_asap7_PARAMS :=
 itp_small_DEFS :=
 itp_small_PARAMS := $(ITP_SMALL)
-lint_top = $(if $(filter itp_%,$(1)),pn_itp,pn_bpu)
-lint_f = $(if $(filter itp_%,$(1)),$(ITP_F),$(RTL_F))
+mdp_full_DEFS :=
+mdp_full_PARAMS :=
+mdp_asap7_DEFS := PN_ASAP7
+mdp_asap7_PARAMS :=
+mdp_small_DEFS :=
+mdp_small_PARAMS := $(MDP_SMALL)
+lint_top = $(if $(filter itp_%,$(1)),pn_itp,$(if $(filter mdp_%,$(1)),pn_mdp,pn_bpu))
+lint_f = $(if $(filter itp_%,$(1)),$(ITP_F),$(if $(filter mdp_%,$(1)),$(MDP_F),$(RTL_F)))
 
 lint_files = $(if $($(1)_DEFS),$(MODELS)) -f $(call lint_f,$(1))
 VERILATOR_LINT = verilator --lint-only -Wall
@@ -75,7 +83,15 @@ build/elab/pn_itp_asap7.log: FORCE | build/elab
 	$(call ELAB_OF,pn_itp) -D PN_ASAP7 $(foreach m,$(MODELS),$(ELAB_MODELS) $(m)) -f $(ITP_F) \
 	  > $@ 2>&1 || { cat $@; exit 1; }
 
-elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log build/elab/pn_itp.log build/elab/pn_itp_asap7.log
+build/elab/pn_mdp.log: FORCE | build/elab
+	$(call ELAB_OF,pn_mdp) -f $(MDP_F) > $@ 2>&1 || { cat $@; exit 1; }
+
+build/elab/pn_mdp_asap7.log: FORCE | build/elab
+	$(call ELAB_OF,pn_mdp) -D PN_ASAP7 $(foreach m,$(MODELS),$(ELAB_MODELS) $(m)) -f $(MDP_F) \
+	  > $@ 2>&1 || { cat $@; exit 1; }
+
+elab: build/elab/pn_bpu.log build/elab/pn_bpu_asap7.log build/elab/pn_itp.log build/elab/pn_itp_asap7.log \
+      build/elab/pn_mdp.log build/elab/pn_mdp_asap7.log
 	@echo "elab clean"
 
 # SYNTHESIS
@@ -88,6 +104,11 @@ synth_itp: | build/synth_itp
 	cat syn/pn_itp.sdc syn/synth_margin.sdc > build/synth_itp/pn_itp_margin.sdc
 	$(SYNTH) pn_itp $(ITP_F) build/synth_itp/pn_itp_margin.sdc build/synth_itp PN_ASAP7 2>&1 \
 	  | tee build/synth_itp/synth.log; exit $${PIPESTATUS[0]}
+
+synth_mdp: | build/synth_mdp
+	cat syn/pn_mdp.sdc syn/synth_margin.sdc > build/synth_mdp/pn_mdp_margin.sdc
+	$(SYNTH) pn_mdp $(MDP_F) build/synth_mdp/pn_mdp_margin.sdc build/synth_mdp PN_ASAP7 2>&1 \
+	  | tee build/synth_mdp/synth.log; exit $${PIPESTATUS[0]}
 
 # LAYOUT
 # The laid-out configuration has eight banks in place of 32, which keeps the
@@ -234,7 +255,7 @@ mutants: $(foreach m,$(MUTANT_IDS),build/mutants/$(m).status)
 	echo "$$killed killed, $$equivalent proved equivalent, $$waived waived, $$other not killed"; \
 	[ -n "$(MUTANT_IDS)" ] && [ $$other -eq 0 ] && [ $$waived -le 2 ]
 
-build/lint build/elab build/synth build/synth_itp build/pnr build/test build/formal build/mutants:
+build/lint build/elab build/synth build/synth_itp build/synth_mdp build/pnr build/test build/formal build/mutants:
 	@mkdir -p $@
 
 clean:
