@@ -1233,7 +1233,11 @@ the first cycle after it and high in every other cycle, so a transfer whose
 access phase falls in that first cycle gets one wait state, and a write
 completes in the cycle in which ``pn_mapb_pready`` is high. Addresses are byte
 addresses, and every register is 32 bits wide and word aligned. The C header
-is ``include/pinite_mdp_regs.h``.
+is ``include/pinite_mdp_regs.h``. The access cycle of a transfer is the cycle
+in which it completes (``pn_mapb_penable`` and ``pn_mapb_pready`` high).
+``pn_mapb_prdata`` is zero except in the access cycle of a read that
+completes without error, and ``pn_mapb_pslverr`` is high only in the access
+cycle of a failing transfer.
 
 ========  ===========  ======  ==========  ============================================
 offset    name         access  reset       contents
@@ -1290,7 +1294,8 @@ violations queued at the start of the access phase.
 The counters count up and wrap at 2^32. NLOAD, NSTORE, NLOAD_WAIT and
 NSTORE_WAIT count in the answer cycle, by up to SLOTS a cycle. NVIOL and
 NVSTALL count in the cycle of the transfer or the stall, and NSWEEP in the
-cycle of the first write of a sweep. A write clears a counter to zero, and an
+cycle of the first write of a sweep. No counter counts before cycle 0, so no
+register changes in the first cycle after reset. A write clears a counter to zero, and an
 increment that falls in the cycle of the write is lost.
 
 Reset
@@ -1312,8 +1317,10 @@ A reset of the block alone loses every group accepted and not yet answered,
 and every queued violation. The core must take every operation still waiting
 for its answer when ``pn_mreq_ready_d0`` falls as answered with no wait, which
 is safe because the core detects violations. Stores dispatched before the reset
-are not tracked after it, so their issues and squashes are ignored. The block
-has one clock domain and one reset.
+are not tracked after it, so their issues are ignored. A squash after the reset
+removes every tracked store from F to the tail, whether or not F names a
+tracked store, because every store dispatched after the reset is younger than
+a store dispatched before it. The block has one clock domain and one reset.
 
 Meeting points
 ~~~~~~~~~~~~~~
@@ -1342,7 +1349,9 @@ accepted one cycle earlier
 two violations on one entry                    the later one sees the writes of the earlier
 a violation with L and S at the same index     the entry is handled once, as eL
 a sweep request and a violation in training    the violation finishes its writes first
-a sweep request and queued violations          they start after the sweep
+a sweep request in cycle r and queued          those that have not started by cycle r start
+violations                                     after the sweep, and one that starts in r
+                                               finishes its writes first
 a sweep request while a sweep is pending or    dropped
 running
 a CLEAR_LOG2 write and an interval request     the write wins, and the interval restarts from

@@ -62,7 +62,8 @@ s + 4      second write, when a second word changes
 =========  ================================================================
 
 The next violation reads in s + 2 and s + 3, before the writes of this one
-reach the memory, and its read in s + 4 can meet the second write. Training
+reach the memory, and the first read of the one after it, in s + 4, meets the
+second write. Training
 therefore forwards whole words: every word read is replaced by the newest
 write to the same word made in the cycle of the read or later, up to the
 merge. The memory contents are never read in a cycle in which they are
