@@ -210,7 +210,8 @@ module pn_itab #(
             .pn_ram_rd_data(pn_itab_bank_data_p1[bank*ENT_W+:ENT_W]),
             .pn_ram_wr_en  (pn_itab_ram_we),
             .pn_ram_wr_addr(pn_itab_ram_waddr),
-            .pn_ram_wr_data(pn_itab_ram_wdata)
+            .pn_ram_wr_data(pn_itab_ram_wdata),
+            .pn_ram_wr_mask({ENT_W{1'b1}})
         );
 
         // Chunk of every bank output, beside the tag compare

@@ -10,7 +10,8 @@ module pn_ram_1r1w #(
     output wire [DATA_W-1:0] pn_ram_rd_data,
     input  wire              pn_ram_wr_en,
     input  wire [ADDR_W-1:0] pn_ram_wr_addr,
-    input  wire [DATA_W-1:0] pn_ram_wr_data
+    input  wire [DATA_W-1:0] pn_ram_wr_data,
+    input  wire [DATA_W-1:0] pn_ram_wr_mask   // 1 writes the bit
 );
 
 `ifdef PN_ASAP7
@@ -30,6 +31,7 @@ module pn_ram_1r1w #(
   localparam integer WIDE_ROWS = WIDE ? ROWS : 0;
 
   wire [PAD_W-1:0] pn_ram_wr_pad;
+  wire [PAD_W-1:0] pn_ram_wr_mask_pad;
   wire [TILE_AW-1:0] pn_ram_tile_rd_addr;
   wire [TILE_AW-1:0] pn_ram_tile_wr_addr;
   wire [SEL_W-1:0] pn_ram_rd_row;
@@ -41,6 +43,7 @@ module pn_ram_1r1w #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign pn_ram_wr_pad = {{(PAD_W - DATA_W) {1'b0}}, pn_ram_wr_data};
+  assign pn_ram_wr_mask_pad = {{(PAD_W - DATA_W) {1'b0}}, pn_ram_wr_mask};
 
   generate
     if (ADDR_W >= TILE_AW) begin : g_addr_full
@@ -83,7 +86,7 @@ module pn_ram_1r1w #(
             .raddr_in (pn_ram_tile_rd_addr),
             .waddr_in (pn_ram_tile_wr_addr),
             .wdata_in (pn_ram_wr_pad[col*TILE_W+:TILE_W]),
-            .wmask_in ({TILE_W{1'b1}}),
+            .wmask_in (pn_ram_wr_mask_pad[col*TILE_W+:TILE_W]),
             .rdata_out(pn_ram_row_data_q[row*PAD_W+col*TILE_W+:TILE_W])
         );
       end
@@ -99,7 +102,7 @@ module pn_ram_1r1w #(
             .raddr_in (pn_ram_tile_rd_addr),
             .waddr_in (pn_ram_tile_wr_addr),
             .wdata_in (pn_ram_wr_pad[col*TILE_W+:TILE_W]),
-            .wmask_in ({TILE_W{1'b1}}),
+            .wmask_in (pn_ram_wr_mask_pad[col*TILE_W+:TILE_W]),
             .rdata_out(pn_ram_row_data_q[row*PAD_W+col*TILE_W+:TILE_W])
         );
       end
@@ -116,7 +119,10 @@ module pn_ram_1r1w #(
   reg [DATA_W-1:0] pn_ram_rd_data_q;
 
   always @(posedge clk) begin
-    if (pn_ram_wr_en) pn_ram_mem_q[pn_ram_wr_addr] <= pn_ram_wr_data;
+    if (pn_ram_wr_en) begin
+      pn_ram_mem_q[pn_ram_wr_addr] <= (pn_ram_mem_q[pn_ram_wr_addr] & ~pn_ram_wr_mask) |
+          (pn_ram_wr_data & pn_ram_wr_mask);
+    end
     if (pn_ram_rd_en) pn_ram_rd_data_q <= pn_ram_mem_q[pn_ram_rd_addr];
   end
 

@@ -306,7 +306,8 @@ module pn_trk #(
           .pn_ram_rd_data(pn_trk_alt_data_p1[bank*CKPT_W+:CKPT_W]),
           .pn_ram_wr_en  (pn_trk_wr_en_p2),
           .pn_ram_wr_addr(pn_trk_wr_index_p2),
-          .pn_ram_wr_data(pn_trk_wr_alt_p2)
+          .pn_ram_wr_data(pn_trk_wr_alt_p2),
+          .pn_ram_wr_mask({CKPT_W{1'b1}})
       );
 
       pn_ram_1r1w #(
@@ -319,7 +320,8 @@ module pn_trk #(
           .pn_ram_rd_data(pn_trk_sel_data_p1[bank*CKPT_W+:CKPT_W]),
           .pn_ram_wr_en  (pn_trk_wr_en_p2),
           .pn_ram_wr_addr(pn_trk_wr_index_p2),
-          .pn_ram_wr_data(pn_trk_wr_sel_p2)
+          .pn_ram_wr_data(pn_trk_wr_sel_p2),
+          .pn_ram_wr_mask({CKPT_W{1'b1}})
       );
 
       pn_ram_1r1w #(
@@ -332,7 +334,8 @@ module pn_trk #(
           .pn_ram_rd_data(pn_trk_pwgt_data_t1[bank*PWGT_W+:PWGT_W]),
           .pn_ram_wr_en  (pn_trk_wr_en_p2),
           .pn_ram_wr_addr(pn_trk_wr_index_p2),
-          .pn_ram_wr_data(pn_trk_wr_pwgt_p2)
+          .pn_ram_wr_data(pn_trk_wr_pwgt_p2),
+          .pn_ram_wr_mask({PWGT_W{1'b1}})
       );
     end
   endgenerate

@@ -24,7 +24,8 @@ module tb_ram;
       .pn_ram_rd_data(rd_data),
       .pn_ram_wr_en  (wr_en),
       .pn_ram_wr_addr(wr_addr),
-      .pn_ram_wr_data(wr_data)
+      .pn_ram_wr_data(wr_data),
+      .pn_ram_wr_mask({DATA_W{1'b1}})
   );
 
   always #5 clk = ~clk;
