@@ -1,0 +1,7 @@
++define+PN_ASAP7
+dv/models/fakeregfile_32x46.v
+dv/models/fakeregfile_128x64.v
+rtl/pn_ram_1r1w.v
+rtl/pn_mtab.v
+dv/sva/pn_mtab_chk.sv
+dv/unit/mtab/tb_mtab.sv
