@@ -366,3 +366,118 @@ in ``dv/mk/itp_*.mk``, and run by ``make test`` unless the row names
        from which each branch may commit uniformly from 24 to 54 cycles after
        acceptance, which in order gives the mean of 45.
      - ``itp_throughput`` (``make targets``), ``itp_work_throughput_cut``
+
+Pinite-MDP
+----------
+
+The plan of Pinite-MDP was reviewed before its specification was written, and
+the specification ("Interface specification", chapter Pinite-MDP) was reviewed
+again before its RTL, by working cases through it cycle by cycle against a
+1R1W memory that returns unknown data for a word written in the cycle of its
+read. Rows M1 to M5 come from the plan, rows M6 to M9 from the specification.
+Tests are named as in ``dv/mk/mdp_*.mk`` and run by ``make test``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - M1
+     - Store 9 tracked, tail 10, and a group {load of set X, store 10, store
+       11} in D1 when a squash with F = 11 arrives. Killing the whole D1
+       group lost a surviving load and store, and "drop F to the tail" with
+       F one past the tail wrapped to every tag, so store 9 was dropped and a
+       later load of set X did not wait.
+     - serious
+     - A squash in cycle t is older than every operation accepted in t - 1,
+       which holds because a squash comes from an executed operation, and the
+       protocol checker asserts it. The squashed count is (tail + 1 - F) mod
+       2^STAG_W, so F = tail + 1 drops nothing.
+     - ``mdp_squash`` and ``mdp_squash_small`` (F = tail + 1, F = tail and
+       F = oldest tracked, each with a group in D1 and in D0, and tag wrap),
+       the protocol checker in every test, and the message model of
+       ``make model``
+   * - M2
+     - A reset of the block alone in mid-traffic lost the groups accepted in
+       the two cycles before it, the core waited for answers that never came,
+       and the data invariant failed on stores dispatched before the reset.
+     - serious
+     - The specification states that a reset loses every unanswered group and
+       that the core takes an operation still waiting when ready falls as
+       answered with no wait. Issues of stores from before the reset are
+       ignored, and the invariant counts stores since the last reset or flush.
+     - ``mdp_reset_traffic`` and ``mdp_reset_traffic_small`` (issues and
+       squashes of stores held across the reset, and every port used in the
+       first cycle after reset), and the message model
+   * - M3
+     - CLEAR_LOG2 = 5 asked for a sweep every 32 cycles, longer than a sweep,
+       so sweeps ran back to back. Lowering the value below the running count
+       could delay the next sweep until the timer wrapped.
+     - minor
+     - CLEAR_LOG2 is 0 or 10 to 30, a smaller non-zero write is taken as 10,
+       the interval runs from the last write of the last sweep, and a write
+       restarts it.
+     - ``mcsr_unit`` (every value and both restarts), ``mdp_clear_log2`` and
+       ``mdp_log2_traffic`` (CLEAR_LOG2 = 10 with violations queued across
+       sweeps)
+   * - M4
+     - A CTRL.CLEAR write started a sweep between the reads and the writes of
+       a violation, whose writes then landed after the sweep and left a table
+       that neither order gives.
+     - minor
+     - A sweep starts only when no violation occupies the training pipeline,
+       and queued violations wait until it ends.
+     - ``mdp_clear_in_training`` (CTRL.CLEAR in each cycle of a violation's
+       training, with every table write checked)
+   * - M5
+     - With ENABLE at 0, a store of set X was tracked in set X behind a
+       pending store of X that it never waited for, so a load of X waited only
+       for the younger store once ENABLE returned.
+     - minor
+     - While ENABLE is 0, every operation is looked up with no set, so stores
+       are tracked with no set.
+     - ``mdp_enable_pending``
+   * - M6
+     - A reset section that said squashes of stores from before the reset are
+       ignored, against a squash section that removes every tracked store
+       from F to the tail. With stores 32 and 33 dispatched after the reset
+       and a squash from F = 30, the first reading kept two squashed stores
+       tracked, and a later load named a store that never issues.
+     - serious
+     - A squash after a reset removes every tracked store from F to the tail,
+       whether or not F names a tracked store. Only issues of stores from
+       before the reset are ignored.
+     - ``mdp_reset_traffic`` and the random mixes with resets, whose back-end
+       model squashes from operations dispatched before the reset
+   * - M7
+     - A violation accepted in cycle 99 and a sweep requested in cycle 100.
+       The schedule let the violation start in 100 and finish first, while
+       the meeting-points table held every queued violation for the sweep.
+       The two readings left different tables from cycle 618.
+     - minor
+     - Violations that have not started by the request cycle wait for the
+       sweep, and one that starts in the request cycle finishes first.
+     - ``mdp_clear_in_training``, ``mtab_unit``
+   * - M8
+     - An APB transfer whose access phase fell in the first cycle after reset
+       completed in cycle 0. The read value of NVSTALL and the cycle in which
+       an ENABLE write took effect depended on which of the two cycles was
+       the access cycle.
+     - minor
+     - The access cycle is the cycle in which a transfer completes, and no
+       counter counts before cycle 0.
+     - ``mdp_reset_traffic`` (a register read offered in the first cycle after
+       reset), ``mcsr_unit``
+   * - M9
+     - ``pn_mapb_prdata`` and ``pn_mapb_pslverr`` were specified only in
+       the cycle of a completing transfer, so an exact scoreboard could not
+       judge them in idle cycles.
+     - minor
+     - Both are zero except in the access cycle of a read or of a failing
+       transfer.
+     - the scoreboard of every top-level test, which checks both in every
+       cycle
