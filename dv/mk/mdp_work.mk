@@ -12,24 +12,25 @@ mdp_trace_name = $(basename $(notdir $(1)))
 # CUT RUNS
 TESTS += mdp_work_throughput_cut mdp_work_intake_cut mdp_work_accuracy_cut
 mdp_work_throughput_cut_CMD = $(MDP_WORK_SIM) --seed 401 +TEST=throughput +NAME=mdp_work_throughput_cut \
-  +TRACE=$(MDP_FIRST_TRACE) +GROUPS=20000
+  +TRACE=$(MDP_THROUGHPUT_TRACE) +GROUPS=20000
 mdp_work_intake_cut_CMD = $(MDP_WORK_SIM) --seed 402 +TEST=intake +NAME=mdp_work_intake_cut +CYCLES=20000
 mdp_work_accuracy_cut_CMD = $(MDP_WORK_SIM) --seed 403 +TEST=accuracy +NAME=mdp_work_accuracy_cut \
   +TRACE=$(MDP_FIRST_TRACE) +LOADS=40000
-build/test/mdp_work_throughput_cut.status build/test/mdp_work_accuracy_cut.status: $(MDP_FIRST_TRACE)
+build/test/mdp_work_throughput_cut.status: $(MDP_THROUGHPUT_TRACE)
+build/test/mdp_work_accuracy_cut.status: $(MDP_FIRST_TRACE)
 
 # FULL RUNS
 MDP_TARGET_TESTS := mdp_throughput mdp_intake
-mdp_throughput_CMD = $(MDP_WORK_SIM) --seed 411 +TEST=throughput +NAME=mdp_throughput +TRACE=$(MDP_FIRST_TRACE)
+mdp_throughput_CMD = $(MDP_WORK_SIM) --seed 411 +TEST=throughput +NAME=mdp_throughput +TRACE=$(MDP_THROUGHPUT_TRACE)
 mdp_intake_CMD = $(MDP_WORK_SIM) --seed 412 +TEST=intake +NAME=mdp_intake
 mdp_throughput_TIMEOUT := $(MDP_WORK_TIMEOUT)
 mdp_intake_TIMEOUT := $(MDP_WORK_TIMEOUT)
-build/test/mdp_throughput.status: $(MDP_FIRST_TRACE)
+build/test/mdp_throughput.status: $(MDP_THROUGHPUT_TRACE)
 
 define mdp_accuracy_test
 MDP_TARGET_TESTS += mdp_accuracy_$(call mdp_trace_name,$(1))
 mdp_accuracy_$(call mdp_trace_name,$(1))_CMD = $$(MDP_WORK_SIM) --seed 413 +TEST=accuracy \
-  +NAME=mdp_accuracy_$(call mdp_trace_name,$(1)) +TRACE=$(1) $(if $(filter $(1),$(MDP_PROGRAM_TRACES)),+NO_TARGETS)
+  +NAME=mdp_accuracy_$(call mdp_trace_name,$(1)) +TRACE=$(1) $(if $(filter $(1),$(MDP_PROGRAM_TRACES) $(MDP_THROUGHPUT_TRACE)),+NO_TARGETS)
 mdp_accuracy_$(call mdp_trace_name,$(1))_TIMEOUT := $(MDP_WORK_TIMEOUT)
 build/test/mdp_accuracy_$(call mdp_trace_name,$(1)).status: $(1)
 endef
