@@ -139,9 +139,14 @@ module pn_mtrn_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       pn_mvio_ready == (out_of_reset && pn_mtrn_level < (VQ_W + 1)'(VQ)));
 
+  // A flop that starts with its reset already low sees no edge on it, and
+  // simulation clears it only at the first clock edge.
+  bit after_first_edge;
+  always @(posedge clk) after_first_edge <= 1'b1;
+
   a_reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !pn_mvio_ready && !pn_mtrn_wr_en && pn_mtrn_level == '0);
+      after_first_edge && !rst_n |-> !pn_mvio_ready && !pn_mtrn_wr_en && pn_mtrn_level == '0);
 
   // STARTS AND OCCUPANCY
   a_start_spacing :
