@@ -1103,7 +1103,8 @@ is below SQ.
 The tail is the tag of the youngest store that has entered the tracker since
 the last reset or flush and has not been squashed. A squash sets the tail to
 F - 1. After a reset or flush the tail is unset until a store enters or a
-squash arrives.
+squash arrives. A squash while the tail is unset removes nothing, because the
+tracker is then empty.
 
 Store issue. In each cycle up to ISSUE stores issue on ``pn_missue_*``, which
 means that their address and data are available to loads. An issued store
@@ -1130,7 +1131,11 @@ and kills the group accepted in t - 1. The group accepted in t is on the new
 path. The first store after a flush may take any tag.
 
 Store tags are consecutive in program order, across groups, because the core
-allocates its store queue in order. Because every answer names an older store
+allocates its store queue in order. A store holds its tag from dispatch until
+the core frees its store-queue entry, which the core does in program order,
+so a store that issued early still counts towards the SQ stores in flight.
+The answer due in the cycle of a squash or flush is still given, and the core
+drops the answers of the operations it squashes. Because every answer names an older store
 and a squash removes a suffix of program order, an operation that survives a
 squash names only a store that survives it.
 
@@ -1305,7 +1310,8 @@ Reset
 by two flip-flops, so the block leaves reset at the second rising edge of
 ``clk`` after ``rst_n`` rises. While in reset every output is low, the readies
 included, and no port accepts a transfer. In the first cycle after leaving
-reset the readies are still low. Cycle 0 is the next cycle, in which
+reset the readies are still low, while issues, squashes and flushes, which
+have no ready, are already taken. Cycle 0 is the next cycle, in which
 ``pn_mreq_ready_d0``, ``pn_mvio_ready`` and ``pn_mapb_pready`` rise.
 
 The sweep after reset writes words 0 to WORDS - 1 in cycles 0 to WORDS - 1, so

@@ -1,0 +1,151 @@
+Pinite-MDP verification
+=======================
+
+Protocol models
+---------------
+
+Two Murphi models check the rules of the Pinite-MDP chapter of "Interface
+specification" and the pipeline of "Pinite-MDP microarchitecture". They were
+written from those documents before the store tracker RTL. ``make model``
+checks both with Rumur, outside CI, and fails when Rumur is missing or a
+verifier reports an error.
+
+Both models use the smallest size at which requests collide: dispatch groups
+of two slots, two load PCs, two store PCs, two store sets, two issue ports and
+a store queue of three. A store tag is {wrap, index} counted modulo 6, with
+the index equal to the tag modulo 3, so tags wrap and every tracker entry is
+reused. Idle fields are undefined, and tags are rotated after each cycle,
+because tag order only depends on differences.
+
+Message model
+~~~~~~~~~~~~~
+
+``dv/model/mdp_msg.m`` holds the core and the block, one step a clock cycle
+of the ports. The core keeps up to four operations in program order with
+their store tags. In each cycle it takes the answer, issues up to two
+operations whose waits are met, squashes or flushes, and dispatches a group
+of one or two operations with consecutive tags. Loads may issue as soon as
+they are told not to wait. Addresses are abstract: load PC 0 overlaps store PC 0,
+and load PC 1 overlaps both store PCs. A store that issues after an
+overlapping younger load has issued is a violation. The core then reports the
+pair and squashes from the load, with F the first store younger than it.
+Branch squashes may fall at any point older than the group in D1. A reset of
+the block alone can come at the start of any cycle out of reset. The core then takes every
+operation still waiting for its answer as answered with no wait, and it goes
+on issuing and squashing the stores dispatched before the reset.
+
+The block follows the chapter at the transaction level: the table of four
+entries, the D1 and D2 registers, kills, the tracker by store-queue index with
+its tail, the search that leaves out the issues of its cycle, the in-group
+chain, and the merge rule, applied when a violation is accepted. A reset
+clears the table and keeps the ports low for two cycles.
+
+We check:
+
+* Ownership. Every answer names a tracked store of the operation's set that
+  is older than the operation;
+* Order. Every answer equals the youngest older store of the set that the
+  core has not issued and that entered the tracker since the last reset or
+  flush;
+* Data. Between cycles the tracker holds exactly those stores of the core,
+  with the sets they were looked up with, all within SQ below the tail;
+* Deadlock. Every wait names an older store that the core has not issued, so
+  the oldest unissued operation is never blocked;
+* Messages. An answer in a cycle without an expected group, a missing answer
+  or answer slot, a squash of more than SQ stores, a tag that does not follow
+  the tail and a store on a tracker entry still in use are errors.
+
+Pipeline model
+~~~~~~~~~~~~~~
+
+``dv/model/mdp_pipe.m`` has one rule a clock cycle and holds every register
+of D0, D1, training and the sweep. The table has two words of two lanes.
+Load PC 0 and store PC 0 share word 0, and load PC 1 and store PC 1 share one
+entry of word 1, so a violation can change one entry, two entries of one
+word, or two words. A D0 read of a word written in the same cycle returns
+the old word. D1 applies the write bypass, the lane select, the ENABLE and
+sweep gating, the tracker search that leaves out the issues of its cycle with
+the select of the microarchitecture (the nearest candidate at or below the
+tail index, else the highest index above), the in-group chain and the kill.
+Training has a queue of two with the registered ready, the start rule, the
+reads in s and s + 1 with forwarding of every newer write, the merge in
+s + 2 and the writes in s + 3 and s + 4. A sweep request is taken in its
+request cycle, the sweep waits while a violation is in the training pipeline
+and writes the two words in the next two cycles. The table holds stale
+entries until the sweep after reset.
+
+Two start states are explored in one run:
+
+* Tracking. The table holds PC 0 in set 0 and PC 1 in set 1, and ENABLE
+  toggles give stores with no set. Every pattern of group slots is
+  dispatched, with zero, one or two issues (one tag on both ports included),
+  a squash with F from the next tag down to three below it (F = tail + 1,
+  F = tail and F = the oldest store among them, with groups in D0 and D1)
+  and flushes, an issue and a squash in one cycle included.
+* Training. Violations of three PC pairs, clear requests, ENABLE toggles and
+  lookups by a load of either PC, a store of PC 0 or both, with one store in
+  flight at most.
+
+We check:
+
+* every lookup against the table that the group sees, that is, every write
+  made in its D0 cycle or earlier, gated by ENABLE and the sweep;
+* every answer against the rule of the chapter for the group's sets and the
+  stores the core has answered and not issued, and that the named store is
+  still tracked in the answer cycle, belongs to the set and is older;
+* the tracker against the core's stores, as in the message model;
+* every training write, in its cycle, word, data and mask, against the merge
+  rule applied at the violation's start to the table left by the earlier
+  violations and sweeps, at most one write a cycle, and the table against
+  that reference whenever training and sweeps are idle.
+
+What the models leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* In the pipeline model, stores are tracked only while the table is still,
+  and training runs with one store in flight. The two meet only in the set
+  that a lookup returns, which both runs check.
+* The register slave, the clear interval and CLEAR_LOG2 are not modelled. A
+  clear request stands for ``pn_mcsr_clear_req``.
+* The violation queue has two entries, not four. The message model has no
+  ENABLE, no sweep other than the clear at reset, and no empty groups.
+* A squash and a flush in one cycle, and a reset during the first cycle after
+  reset, are not generated.
+* A memory that returns the new word for a read in the cycle of a write is
+  not modelled. The bypass replaces the whole word, so the returned value
+  cannot matter.
+
+Results
+~~~~~~~
+
+Measured by ``make model`` with two verifier threads:
+
+=============  ==============  ========
+model          states          run time
+=============  ==============  ========
+mdp_msg        5,476,073       150 s
+mdp_pipe       189,632         97 s
+=============  ==============  ========
+
+No counterexample to the chapter was found. Test mutations of the models
+were caught: a search that does not leave out the issues of its cycle, no
+kill on a squash, a wrong youngest select, no write bypass, no training
+forwarding, starts one cycle apart and a sweep that starts during training.
+
+Decisions
+~~~~~~~~~
+
+The chapter does not state these points, and the models assume them:
+
+* A squash while the tail is unset removes nothing, because the tracker is
+  then empty, and sets the tail to F - 1.
+* Issues, squashes and flushes are taken in the first cycle after reset,
+  although the readies are still low.
+* The answer due in the cycle of a squash or flush is given, and the core
+  drops the slots that it squashes.
+* A store holds its tag from dispatch until the core frees its store-queue
+  entry in program order. A store that issues before an older one therefore
+  still counts towards the SQ stores in flight.
+* A violation can start in the cycle of a sweep request, because the sweep is
+  pending only from the next cycle. The sweep then starts after that
+  violation's last write.
