@@ -105,20 +105,10 @@ module pn_mtab #(
   wire [WORD_W-1:0] pn_mtab_wr_mask = pn_mtrn_wr_mask | {WORD_W{pn_mtab_running_q}};
 
   // Last write, for the bypass
-  reg pn_mtab_byp_en_q;
-  reg [WORD_AW-1:0] pn_mtab_byp_word_q;
   reg [WORD_W-1:0] pn_mtab_byp_data_q;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) pn_mtab_byp_en_q <= 1'b0;
-    else pn_mtab_byp_en_q <= pn_mtab_wr_en;
-  end
-
   always @(posedge clk) begin
-    if (pn_mtab_wr_en) begin
-      pn_mtab_byp_word_q <= pn_mtab_wr_word;
-      pn_mtab_byp_data_q <= pn_mtab_wr_data;
-    end
+    if (pn_mtab_wr_en) pn_mtab_byp_data_q <= pn_mtab_wr_data;
   end
 
   // COPIES
@@ -164,40 +154,51 @@ module pn_mtab #(
   genvar slot;
   generate
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin : g_slot
-      reg pn_mtab_look_d1;
-      reg [WORD_AW-1:0] pn_mtab_word_d1;
-      reg [LANE_W-1:0] pn_mtab_lane_d1;
+      wire [WORD_AW-1:0] pn_mtab_word_d0 = pn_mreq_index_d0[slot*SSIT_W+LANE_W+:WORD_AW];
+      wire [LANE_W-1:0] pn_mtab_lane_d0 = pn_mreq_index_d0[slot*SSIT_W+:LANE_W];
+      wire pn_mtab_look_slot_d0 = pn_mreq_rd_en_d0[slot] & pn_mtab_look_d0;
+      wire pn_mtab_byp_hit_d0 = pn_mtab_wr_en & (pn_mtab_wr_word == pn_mtab_word_d0);
+      reg [LANES-1:0] pn_mtab_lane_sel_d0;
+      integer lane;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) pn_mtab_look_d1 <= 1'b0;
-        else pn_mtab_look_d1 <= pn_mreq_rd_en_d0[slot] & pn_mtab_look_d0;
-      end
-
-      always @(posedge clk) begin
-        if (pn_mreq_rd_en_d0[slot]) begin
-          pn_mtab_word_d1 <= pn_mreq_index_d0[slot*SSIT_W+LANE_W+:WORD_AW];
-          pn_mtab_lane_d1 <= pn_mreq_index_d0[slot*SSIT_W+:LANE_W];
+      always @(*) begin
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          pn_mtab_lane_sel_d0[lane] = pn_mtab_look_slot_d0 & ~pn_mtab_byp_hit_d0 &
+              (pn_mtab_lane_d0 == lane[LANE_W-1:0]);
         end
       end
 
       // Selects from flops
       // The memory returns an undefined word when the read meets a write of
-      // the same word, so the last write replaces it whole. Every select is
-      // formed from registers, and only an AND-OR follows the memory.
-      wire pn_mtab_byp_d1 = pn_mtab_byp_en_q & (pn_mtab_byp_word_q == pn_mtab_word_d1);
-      wire pn_mtab_byp_sel_d1 = pn_mtab_look_d1 & pn_mtab_byp_d1;
-      wire pn_mtab_mem_sel_d1 = pn_mtab_look_d1 & ~pn_mtab_byp_d1;
+      // the same word, so the write of the D0 cycle replaces it whole. The
+      // word compare and the lane decode are made in D0 and registered, so
+      // only an AND-OR follows the memory.
+      reg [LANES-1:0] pn_mtab_lane_sel_d1;
+      reg pn_mtab_byp_sel_d1;
+      reg [LANE_W-1:0] pn_mtab_lane_d1;
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          pn_mtab_lane_sel_d1 <= {LANES{1'b0}};
+          pn_mtab_byp_sel_d1  <= 1'b0;
+        end else begin
+          pn_mtab_lane_sel_d1 <= pn_mtab_lane_sel_d0;
+          pn_mtab_byp_sel_d1  <= pn_mtab_look_slot_d0 & pn_mtab_byp_hit_d0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (pn_mreq_rd_en_d0[slot]) pn_mtab_lane_d1 <= pn_mtab_lane_d0;
+      end
+
       wire [ENTRY_W-1:0] pn_mtab_byp_entry_d1 = pn_mtab_byp_data_q[pn_mtab_lane_d1*ENTRY_W+:ENTRY_W];
       wire [WORD_W-1:0] pn_mtab_word_data_d1 = pn_mtab_copy_data[slot*WORD_W+:WORD_W];
-      reg [LANES-1:0] pn_mtab_lane_sel_d1;
       reg [ENTRY_W-1:0] pn_mtab_entry_d1;
-      integer lane;
 
       // Lane and bypass select
       always @(*) begin
         pn_mtab_entry_d1 = pn_mtab_byp_entry_d1 & {ENTRY_W{pn_mtab_byp_sel_d1}};
         for (lane = 0; lane < LANES; lane = lane + 1) begin
-          pn_mtab_lane_sel_d1[lane] = pn_mtab_mem_sel_d1 & (pn_mtab_lane_d1 == lane[LANE_W-1:0]);
           pn_mtab_entry_d1 = pn_mtab_entry_d1 |
               (pn_mtab_word_data_d1[lane*ENTRY_W+:ENTRY_W] & {ENTRY_W{pn_mtab_lane_sel_d1[lane]}});
         end
