@@ -142,10 +142,16 @@ an issue of the cycle. The issue tags are decoded into an entry mask while the
 memories are read, so the issue ports are off the path from the memory
 outputs. The youngest candidate is the nearest one at or below the tail index,
 or, when there is none, the highest index above it. A thermometer mask of
-the tail, kept in registers, splits the candidates, and two priority encoders
-pick the entry. The in-group chain compares the set of slot k with the sets
-of the store slots before it in parallel with the search, and a final select
-takes the nearest such slot when there is one.
+the tail, kept in registers, splits the candidates into 2 * SQ leaves, those
+above the tail first and those at or below it after them, and one balanced
+tree picks the highest leaf and its index with no adder on the path. The
+in-group chain compares the set of slot k with the sets of the store slots
+before it in parallel with the search, and a final select takes the nearest
+such slot when there is one.
+
+Entering stores write their entry through one select for each value of the
+low index bits, so that the SSID lines of the table outputs drive fewer
+loads.
 
 Timing
 ------
