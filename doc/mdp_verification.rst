@@ -135,7 +135,8 @@ forwarding, starts one cycle apart and a sweep that starts during training.
 Decisions
 ~~~~~~~~~
 
-The chapter does not state these points, and the models assume them:
+The chapter left these points open when the models were written. The models
+assume them, and the chapter now states them:
 
 * A squash while the tail is unset removes nothing, because the tracker is
   then empty, and sets the tail to F - 1.
