@@ -158,5 +158,31 @@ Timing
 
 The D1 path from the memory outputs through lane select, bypass, the SSID
 compare, the youngest select and the in-group chain into the answer registers
-is the longest, and the squash range clear is the second. Both must keep the
-project's 250 ps setup margin at 400 MHz in ``make synth_mdp``.
+is the longest. The bypass word compare and the lane decode are therefore
+made in D0 and registered, and the issue ports are decoded in parallel with
+the memory access. The squash range clear is a decoder and a few gates from
+the port.
+
+``make synth_mdp`` synthesizes the block at full size against the ASAP7 slow
+corner at 400 MHz, with the 250 ps setup margin of ``syn/synth_margin.sdc``.
+Its layout estimate meets the clock with the margin and 3 ps beyond it. The
+block has 14,234 cells, 1,775 of them registers, and the twenty
+fakeregfile_128x64 macros, in 7,352 um2. The five worst paths of that
+estimate, with the slack that remains beyond the margin:
+
+====  ================================================  ===================================  =======
+rank  from                                              to                                   slack
+====  ================================================  ===================================  =======
+1     row register of the memory wrapper, slot 3 copy   answer tag register, slot 3, bit 3   3 ps
+2     row register of the memory wrapper, slot 3 copy   answer tag register, slot 3, bit 5   11 ps
+3     row register of the memory wrapper, slot 3 copy   answer tag register, slot 3, bit 4   16 ps
+4     row register of the memory wrapper, slot 3 copy   answer tag register, slot 3, bit 6   36 ps
+5     ``pn_missue_tag``                                 answer tag register, slot 1          61 ps
+====  ================================================  ===================================  =======
+
+Ranks 1 to 4 are the D1 path of slot 3, which has the longest in-group chain:
+the row select of the stacked memories, the lane select, the fan-out of the
+SSID to the compares of all 64 entries, the select tree and the chain. Rank 5
+enters the same path from the issue decode. The squash range clear is not
+among the worst paths. The margin beyond the 250 ps is thin, so a change on
+the D1 path must be followed by ``make synth_mdp``.
