@@ -186,3 +186,44 @@ SSID to the compares of all 64 entries, the select tree and the chain. Rank 5
 enters the same path from the issue decode. The squash range clear is not
 among the worst paths. The margin beyond the 250 ps is thin, so a change on
 the D1 path must be followed by ``make synth_mdp``.
+
+Layout
+------
+
+``make pnr_mdp`` synthesizes the block whole at its delivered size against the
+plain clock of ``syn/pn_mdp.sdc`` and lays it out at the slow (WC) and fast
+(BC) corners. The core is square, about 122 um on a side, and is sized for 50%
+utilization. ``pn_mtab`` keeps its hierarchy in the netlist.
+
+The 20 table memories (``fakeregfile_128x64``) stand in two rows of ten, one
+along the bottom edge of the core and one along the top, in name order, so
+copies 0 and 1 and half of copy 2 are at the bottom. Each memory sits at the
+right end of its slot with a 2 um halo, so that the pin column on its left
+edge faces a channel of standard cells. The logic fills the band between the
+two rows.
+
+The memory's own M4 power stripes run close to its pins, and a via from M5
+onto such a pin shorts to a stripe. The pin column is therefore placed halfway
+between two M5 tracks and M5 is blocked above it, so every pin is reached on
+M4 from the left.
+
+The gate-level run reads the table write interface at the write pins of the
+four memories of copy 0, because the netlist does not keep the nets of
+``pn_mtab`` by name.
+
+=======================  ================================================================
+figure                   result
+=======================  ================================================================
+synthesis                14,187 standard cells and 20 macros
+layout                   18,703 standard cells and 20 macros, 53.0% of a 14,900 um2 core
+routing                  20,310 of 20,310 nets routed, 0 DRC violations
+setup slack              387 ps (WC), 1,107 ps (BC)
+hold slack               67 ps (WC), 27 ps (BC)
+equivalence              routed netlist proved equal to the RTL, macros compared at
+                         their pins
+gate level               random_mix (seed 302) passes from unknown state, with the
+                         control outputs known in all 20,085 cycles after reset
+=======================  ================================================================
+
+The worst WC setup path runs from ``pn_mvio_valid`` to the APB read data
+register. The whole run takes about two minutes on four cores.
