@@ -123,7 +123,7 @@ PNR_WORK := $(abspath $(PNR_DIR)/flow)
 PNR_RESULTS := $(PNR_WORK)/results/asap7/pn_bpu/base
 PNR_REPORTS := $(PNR_WORK)/reports/asap7/pn_bpu/base
 PNR_LOGS := $(PNR_WORK)/logs/asap7/pn_bpu/base
-PNR_STEPS := pnr_synth pnr_layout pnr_report pnr_equiv pnr_gates pnr_itp
+PNR_STEPS := pnr_synth pnr_layout pnr_report pnr_equiv pnr_gates pnr_itp pnr_mdp
 PNR_GATE_TESTS := random_mix:2 reset_midtraffic:22
 
 pnr: | $(PNR_DIR)
