@@ -10,6 +10,7 @@ from collections import defaultdict
 BLOCKS = {
     "bpu": ("rtl/pn_bpu.f", "dv/tb"),
     "itp": ("rtl/pn_itp.f", "dv/tb_itp"),
+    "mdp": ("rtl/pn_mdp.f", "dv/tb_mdp"),
 }
 
 parser = argparse.ArgumentParser()
@@ -19,10 +20,13 @@ parser.add_argument("--exclusions", default="dv/cov/exclusions.txt")
 parser.add_argument("--logs", default="build/cov/run")
 parser.add_argument("--goal", type=float, default=90.0)
 parser.add_argument("--missed", default="build/cov/missed.txt")
+parser.add_argument("--require-covers", action="store_true",
+                    help="fail on every missed cover point that is not waived")
 args = parser.parse_args()
 
 UNITS = ("bpu", "req", "wgt", "sum", "trk", "rcv", "trn", "csr", "rst",
-         "itp", "ireq", "itab", "itrk", "ircv", "iupd", "icsr")
+         "itp", "ireq", "itab", "itrk", "ircv", "iupd", "icsr",
+         "mdp", "mreq", "mtab", "mtrk", "mtrn", "mcsr")
 STAGE = re.compile(r"^(p\d|t\d|q|d)$")
 MEASURES = ("line", "branch", "toggle")
 
@@ -54,6 +58,7 @@ BLOCK_FILES = file_list(BLOCKS[args.block][0])
 ranges_out = []
 toggle_rules = []
 constants = []
+waivers = {}
 with open(args.exclusions) as handle:
     block = None
     for number, text in enumerate(handle, 1):
@@ -77,6 +82,9 @@ with open(args.exclusions) as handle:
             constants.append([fields[1], fields[2], int(match[1]), last, fields[4].strip(), 0])
             continue
         fields = text.split(None, 2)
+        if len(fields) == 3 and fields[0] == "cover":
+            waivers[fields[1]] = fields[2].strip()
+            continue
         if len(fields) == 3 and fields[0] == "toggle":
             words = set(fields[1].split(","))
             if not all(re.fullmatch(r"[a-z]+", word) for word in words):
@@ -85,8 +93,8 @@ with open(args.exclusions) as handle:
             continue
         match = re.fullmatch(r"(\d+)-(\d+)", fields[1]) if len(fields) == 3 else None
         if not match:
-            sys.exit(f"{args.exclusions}:{number}: expected 'file first-last reason' "
-                     "or 'toggle words reason'")
+            sys.exit(f"{args.exclusions}:{number}: expected 'file first-last reason', "
+                     "'toggle words reason' or 'cover name reason'")
         ranges_out.append([fields[0], int(match[1]), int(match[2]), fields[2].strip(), 0])
 
 
@@ -274,11 +282,26 @@ with open(args.missed, "w") as handle:
 print(f"\nuncovered lines, branches and toggles, and the data nets: {args.missed}")
 
 # COVER POINTS
+# A waiver names a testbench cover, or a checker's cover as file:label.
+def cover_state(key, count):
+    if key in waivers:
+        seen.add(key)
+        return "waived" if not count else "hit"
+    if not count and args.require_covers:
+        failed_covers.append(f"cover point missed: {key}")
+    return "hit" if count else "NOT HIT"
+
+
+seen = set()
+failed_covers = []
 print("\nassertion cover properties:")
 for (where, name), count in sorted(user.items()):
-    print(f"  {'hit' if count else 'NOT HIT':<8} {count:>8}  {name} ({where})")
+    state = cover_state(f"{where.rsplit(':', 1)[0]}:{name}", count)
+    print(f"  {state:<8} {count:>8}  {name} ({where})")
 if not user:
     print("  none reported")
+    if args.require_covers:
+        failed_covers.append("no assertion cover properties")
 
 declared = set()
 for source in glob.glob(f"{BLOCKS[args.block][1]}/*.svh"):
@@ -295,7 +318,14 @@ for log in glob.glob(f"{args.logs}/*.log"):
                 hits[match[1]] += int(match[2])
 print("\ntestbench cover points:")
 for name in sorted(declared | set(hits)):
-    print(f"  {'hit' if hits[name] else 'NOT HIT':<8} {hits[name]:>8}  {name}")
+    print(f"  {cover_state(name, hits[name]):<8} {hits[name]:>8}  {name}")
+
+if waivers:
+    print("\ncover points waived:")
+    for key, reason in waivers.items():
+        print(f"  {key} ({reason})")
+        if key not in seen:
+            failed_covers.append(f"waiver of an unknown cover point: {key}")
 
 # No points of a measure at all means the RTL was not measured.
 for measure in MEASURES:
@@ -304,7 +334,9 @@ for measure in MEASURES:
 print()
 for text in short:
     print(f"below goal: {text}")
+for text in failed_covers:
+    print(text)
 print(f"line {percent(total['line']):.1f}%, branch {percent(total['branch']):.1f}%, "
-      f"toggle {percent(total['toggle']):.1f}%, goal {args.goal:.0f}% in every unit: "
-      f"{'FAILED' if short else 'met'}")
-sys.exit(1 if short else 0)
+      f"toggle {percent(total['toggle']):.1f}%, goal {args.goal:.0f}% in every unit"
+      f"{' and every cover point' if args.require_covers else ''}: {'FAILED' if short or failed_covers else 'met'}")
+sys.exit(1 if short or failed_covers else 0)
