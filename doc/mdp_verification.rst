@@ -151,6 +151,101 @@ assume them, and the chapter now states them:
   pending only from the next cycle. The sweep then starts after that
   violation's last write.
 
+Testbench
+---------
+
+The top-level testbench (``dv/tb_mdp``) is class based and runs in the
+simulator with every bound checker on. Its reference model
+(``pn_mdp_model.svh``) was written from the Pinite-MDP chapter of "Interface
+specification" without reading the RTL. It keeps program order by a sequence
+number, the table as a plain array and the training schedule and sweeps by
+cycle, and every cycle it checks every output of the block exactly: both
+readies, every answer field, the APB outputs and the table write on the table
+write interface ("Pinite-MDP microarchitecture", section Table write
+interface), word, mask and data.
+
+* The dispatch model offers groups of one to four operations (2.5 on
+  average) with gaps, any slot pattern and consecutive store tags, either at
+  random over a small set of PCs or from a trace.
+* The back-end model of the load-store unit issues operations after random
+  address and data delays, honours every wait (store waits too), issues up
+  to two stores a cycle, detects memory-order violations from the addresses,
+  reports them with the violation port held until accepted, squashes from
+  the violating load and refetches, and adds branch squashes, exception
+  flushes and resets of the block alone.
+* The protocol checker (``dv/sva/pn_mdp_proto_chk.sv``) flags every protocol
+  error of the chapter at the ports and checks the output rules. Each unit
+  has a bound checker of its own (``dv/sva/pn_m*_chk.sv``).
+
+Tests
+-----
+
+The tests run under ``make test`` with fixed seeds.
+
+===========================  =================================================================
+test                         what it drives
+===========================  =================================================================
+mdp_model_selftest           the model alone, against hand-worked cases, and seven wrong
+                             outputs that it must flag
+mdp_random_mix (4 seeds)     random traffic with issues, squashes, flushes, violations,
+                             ENABLE toggles, APB traffic and resets in traffic
+mdp_squash                   F = tail + 1, F = tail and F = oldest tracked, each with a group
+                             in D1 and in D0, tag wrap under squash, a squash of SQ stores
+mdp_reset_traffic            resets in traffic with issues and squashes of stores held across
+                             them, and every port used in the first cycle after reset
+mdp_clear_log2               the CLEAR_LOG2 clamp and restart, sweeps at CLEAR_LOG2 = 10
+mdp_clear_in_training        CTRL.CLEAR written in each cycle of a violation's training
+mdp_enable_pending           ENABLE 0 with a pending store of a set, then a store of the set,
+                             ENABLE back to 1 and a load of the set
+mdp_group_one_set            a group of four operations of one set
+mdp_chain                    stores chained in a set across and within groups
+mdp_issue_race               a store issuing in the D1 cycle and in the answer cycle of a
+                             load of its set
+mdp_vio_entries              violations of each merge case, two entries in one word, and L
+                             and S at one index
+mdp_vio_back_to_back         back-to-back violations on overlapping entries
+mdp_sweep_vio                a sweep while violations wait
+mdp_log2_traffic             CLEAR_LOG2 written in traffic
+mdp_enable_traffic           ENABLE toggled in traffic
+mdp_apb_regs                 APB back to back, unmapped and misaligned addresses, writes to
+                             read-only registers
+mdp_counters                 every counter, with write-clear and an event in the same cycle
+mdp_squash_flush             a squash and a flush in one cycle with a group in D1
+mdp_issue_squash_race        an issue of a store that the squash of the same cycle covers,
+                             and of one that it does not cover
+mdp_log2_at_interval         a CLEAR_LOG2 write in the cycle in which the interval ends
+mdp_random_small (3 seeds)   random traffic at SLOTS = 2, SSIT_W = 4, SSID_W = 2, SQ_W = 2,
+                             also mdp_squash_small and mdp_reset_traffic_small
+mdp_random_start (2 seeds)   random traffic from a random state of every register of the block
+mdp_work_*_cut               the throughput, intake and accuracy runs of the trace bench,
+                             shortened
+===========================  =================================================================
+
+The units have testbenches of their own, each against a behavioural model in
+the testbench: ``mtrk_unit`` (the store tracker, with runs near capacity),
+``mtab_unit`` (with and without the macro models, which return unknown data
+for a word read in the cycle it is written), ``mtrn_unit``, ``mcsr_unit`` and
+``mreq_unit``, at full and small size and from a random start.
+
+The trace bench (``dv/tb_mdp/work``) runs the traces of "Workloads and
+measured targets", section Pinite-MDP workloads, through the dispatch and
+back-end models with the scoreboard on every answer, and prints the target
+figures. ``make targets`` runs them in full.
+
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds 30 Pinite-MDP rows, M71
+to M101 without M79, drawn by ``dv/mutants/draw.py`` across the five units in
+proportion to their lines, half of each unit's rows on control lines. Each row
+runs against the unit test of its unit. M79 left the table because it does not
+build. ``make mutants`` gives 29 rows killed and M72 proved equivalent with
+SymbiYosys (``dv/mutants/equiv/m72.*``, by k-induction on a miter of both
+copies at the delivered size). M72 drops the term that keeps entries at or
+below the tail index out of the leaves of the entries above it. Such an entry
+is then a leaf of both groups, and the tree, which prefers the group at or
+below the tail, picks it from there, so no output changes.
+
 Coverage
 --------
 
