@@ -1,10 +1,12 @@
-# Pinite-BPU and Pinite-ITP
+# Pinite-BPU, Pinite-ITP and Pinite-MDP
 
-This repository holds two blocks for the front end of an eight-wide RV64 core,
-each with its own top, ports, registers and tests, and each usable without the
-other. Pinite-BPU predicts the direction of conditional branches, and
-Pinite-ITP, its first companion, predicts the targets of indirect jumps and
-calls (section Pinite-ITP below).
+This repository holds three blocks for an eight-wide RV64 core, each with its
+own top, ports, registers and tests, and each usable without the others.
+Pinite-BPU predicts the direction of conditional branches, and Pinite-ITP, its
+first companion, predicts the targets of indirect jumps and calls (section
+Pinite-ITP below). Both sit in the front end. Pinite-MDP, the second
+companion, predicts memory dependences for the load-store unit (section
+Pinite-MDP below).
 
 This is release 1.1, which adds Pinite-ITP to release 1.0 of Pinite-BPU. In
 both blocks every listed feature is built and runs in the tests, and no known
@@ -71,8 +73,8 @@ the plan is in `doc/design_review.rst`.
 ## Use
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
-coverage one after another, for both blocks where a step covers them, in about
-20 minutes on eight cores. It needs
+coverage one after another, for every block where a step covers them, in about
+CI_MINUTES minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -80,18 +82,19 @@ described in `tools/README.rst`.
 
 | target | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on the full, macro and small builds of both blocks |
-| `make test` | every unit and top-level test of both blocks, with assertions on |
-| `make elab` | whole-design check of both blocks for latches, loops, undriven and multiply driven nets |
-| `make mutants` | the planted-fault table of both blocks run against its tests |
-| `make formal` | SymbiYosys proofs of both blocks at their small sizes |
-| `make coverage` | line, branch and control-net toggle coverage of both blocks with Verilator |
-| `make targets` | every trace of both blocks at full length, with the target figures |
+| `make lint` | Verilator `-Wall` and slang on the full, macro and small builds of every block |
+| `make test` | every unit and top-level test of every block, with assertions on |
+| `make elab` | whole-design check of every block for latches, loops, undriven and multiply driven nets |
+| `make mutants` | the planted-fault table of every block run against its tests |
+| `make formal` | SymbiYosys proofs of every block at its small size |
+| `make coverage` | line, branch and control-net toggle coverage of every block with Verilator |
+| `make targets` | every trace of every block at full length, with the target figures |
 | `make synth` | full-size synthesis of Pinite-BPU at 400 MHz against the ASAP7 slow corner |
-| `make synth_itp` | the same for Pinite-ITP |
-| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs, of Pinite-BPU at H = 7 and of Pinite-ITP whole at full size (`make pnr_itp` alone, outside CI) |
+| `make synth_itp`, `make synth_mdp` | the same for Pinite-ITP and Pinite-MDP |
+| `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs, of Pinite-BPU at H = 7 and of Pinite-ITP and Pinite-MDP whole at full size (`make pnr_itp` and `make pnr_mdp` alone, outside CI) |
+| `make model` | the two Murphi protocol models of Pinite-MDP, checked with Rumur (outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
-| `make traces` | the program, threshold, throughput and indirect-branch traces, into `build/traces` |
+| `make traces` | the program, threshold, throughput, indirect-branch and memory traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
 
 The RV64 programs are traced with QEMU user mode (`qemu-riscv64`), because
@@ -232,6 +235,107 @@ Mispredictions per thousand indirect branches on the program traces, beside a
 | vm | 10.88 | 321.79 |
 | calls | 29.61 | 576.00 |
 
+## Pinite-MDP
+
+Pinite-MDP is a store-set memory-dependence predictor for the load-store unit
+of the same core. At dispatch it tells each load which older in-flight store
+it must wait for, and each store which older store of its set it follows. It
+follows "Memory Dependence Prediction using Store Sets" (G. Z. Chrysos and
+J. S. Emer, ISCA-25, 1998), with rules of its own that make every answer
+exact. Its top is `pn_mdp`, its file list `rtl/pn_mdp.f`, and its ports follow
+the conventions of the other two blocks. It shares only the RAM wrapper and the
+reset synchronizer module with them.
+
+```
+   dispatch group (D0)                                       answer (D2)
+        |                                                        ^
+        v                                                        |
+   +----------+  indices   +-------------------------+  sets  +----------+
+   | pn_mreq  |----------->| pn_mtab                 |------->| pn_mtrk  |
+   | PC hash, |            | SSIT, SLOTS + 1 copies  |        | 64 store |
+   | D1, D2,  |<-----------| on 20 128x64 macros,    |        | entries, |
+   | kill     |   waits    | bypass, clear sweep     |        | search,  |
+   +----------+   and tags +-------------------------+        | chain    |
+        ^  ^                  ^ reads   | words   ^           +----------+
+        |  |                  | writes  v         | clear        ^
+        |  |               +-------------------+  |     issues, squash,
+        |  +---------------| pn_mtrn           |  |     flush
+        |    squash, flush | violation queue,  |  |
+        |                  | merge, forwarding |  |
+        |                  +-------------------+  |
+        |                         ^ violations    |
+   pn_mcsr: APB3 registers, counters and the clear interval timer
+   pn_rst_sync: reset synchronizer
+```
+
+### Features
+
+- A store set identifier table of 4,096 entries with 7-bit SSIDs, held as
+  five copies on twenty fakeregfile_128x64 macros, so that the four slots of a
+  group and training each read their own copy.
+- One dispatch group of up to four loads and stores accepted every cycle,
+  answered two cycles later with a wait flag and a store tag for each
+  operation. The dispatch port is never refused.
+- A 64-entry store tracker, searched by every slot in one cycle for the
+  youngest unissued older store of its set, with the store slots of the same
+  group chained in. Two store-issue ports, squash from a tag and flush.
+- A four-entry violation queue, one violation trained every two cycles, with
+  the merge rule of store sets and masked writes to every copy. A table write
+  is seen by a lookup in the same cycle, whatever the memory returns.
+- Clear sweeps after reset, on request and at a programmable interval.
+- APB3 registers for enable, clear and the clear interval, status and
+  configuration, and counters of loads, stores, waits, violations, violation
+  stall cycles and sweeps. The C header is `include/pinite_mdp_regs.h`.
+
+The ports, protocol and registers are specified in `doc/interface.rst`
+(chapter Pinite-MDP), the units and timing are described in
+`doc/mdp_microarch.rst`, the protocol models, tests, proofs and coverage in
+`doc/mdp_verification.rst`, the traces in `doc/workloads.rst` (section
+Pinite-MDP workloads), and the reviews of the plan and the specification in
+`doc/design_review.rst` (section Pinite-MDP). `make model` checks the two
+Murphi protocol models with Rumur, outside CI.
+
+### Measured results
+
+All figures are at the delivered size (four slots, SSIT of 4,096, 7-bit SSIDs,
+a store queue of 64, a violation queue of four). The trace figures come from
+the trace bench, which keeps the scoreboard of the top-level testbench on
+every answer (`doc/workloads.rst`).
+
+| target | requirement | measured | make target |
+|---|---|---|---|
+| Throughput | one group a cycle after the reset sweep, no refused cycle, 100,000 groups of one to four operations (2.5 on average, 35% stores), with issues after random delays, squashes, flushes and violations; every group not killed answered two cycles after acceptance | 100,000 groups accepted in 100,566 cycles, 0 refused, 99,486 answered two cycles after acceptance and 514 killed by squashes and flushes (11,562 operations refetched), 1 violation | `make targets` (mdp_throughput) |
+| Violation intake | one violation every two cycles, sustained, back to back | 50,000 violations accepted in 99,998 cycles, 0.5000 a cycle | `make targets` (mdp_intake) |
+| Accuracy | at most one violation per 1,000 loads after a 10,000-load warm-up, synthetic dependence traces | 0.034, 0.034 and 0.035 on mdp_dep_1, mdp_dep_2 and mdp_dep_3 | `make targets` (mdp_accuracy_mdp_dep_\*) |
+| Clock | 400 MHz, ASAP7 slow corner, 250 ps setup margin | met by the synthesis layout estimate with the margin and 3 ps beyond it. The worst path is the D1 path of slot 3, from the memory outputs through the SSID compares, the select tree and the in-group chain to the answer tag register | `make synth_mdp` |
+| Size | | 14,234 cells, 1,775 registers and 20 fakeregfile_128x64 in 7,352 um2 | `make synth_mdp` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | whole block at full size, with 14,187 cells after synthesis and 18,703 after layout plus 20 macros, in 53.0% of a 14,900 um2 core. 20,310 of 20,310 nets routed, 0 DRC violations, setup slack 387 ps (WC) and 1,107 ps (BC), hold slack 67 ps (WC) and 27 ps (BC) | `make pnr` (pnr_mdp) |
+| Equivalence | routed netlist equal to the RTL | proved, with the 20 macros compared at their pins and without the control rule of the checker (see known issues) | `make pnr` (pnr_mdp) |
+| Gate level | one top-level test, with the control outputs known after reset | random_mix passes on the synthesized netlist started from unknown state, with its table writes compared, and the control outputs are known in all 20,085 cycles after reset | `make pnr` (pnr_mdp) |
+| Coverage | 90% of lines and branches in every unit, and the test plan's cover points | 100% of the lines (120), branches (118) and toggles that Verilator instruments, in every unit, and every cover point of the checkers and the scoreboard but one, waived with its reason | `make coverage` |
+| Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
+FORMAL_ROW
+| Protocol models | the messages and the pipeline model-checked before the tracker RTL | no counterexample, 5,476,073 states in 150 s and 189,632 states in 97 s | `make model` |
+
+Violations per 1,000 loads and the share of loads told to wait for a store
+that they do not overlap, after the warm-up, are given for information beside
+never waiting and waiting for every older store, which never violates
+(`make targets`):
+
+| trace | store sets, violations | store sets, needless waits | never wait, violations | every older store, needless waits |
+|---|---|---|---|---|
+| mdp_dep_1 | 0.034 | 3.45% | 112.07 | 75.07% |
+| mdp_dep_2 | 0.034 | 7.58% | 119.05 | 77.09% |
+| mdp_dep_3 | 0.035 | 0.00% | 29.15 | 83.02% |
+| mdp_throughput | 0.000 | 0.00% | 14.93 | 96.15% |
+| sort | 0.155 | 38.79% | 37.44 | 65.39% |
+| hash | 0.121 | 15.59% | 36.58 | 75.26% |
+| interp | 0.036 | 8.07% | 169.74 | 76.88% |
+| matrix | 0.006 | 0.00% | 0.02 | 45.11% |
+| lz | 0.028 | 1.13% | 0.23 | 21.06% |
+| vm | 0.128 | 6.69% | 63.29 | 84.24% |
+| calls | 0.172 | 22.60% | 80.31 | 62.93% |
+
 ## Known issues
 
 Each line is a gap that stands today, with its reason. The Pinite-BPU lines
@@ -260,7 +364,7 @@ come first.
   only. `make pnr` times the plain clock, and its worst WC setup slack is
   156 ps.
 - The equivalence proofs of `make pnr` run without the control rule of the
-  checker, for both blocks, which stops without an answer at the reset synchronizer, so
+  checker, for every block, which stops without an answer at the reset synchronizer, so
   glitches on clocks and clears are not looked for. The sign-off report checks
   instead that clock and clear nets hold only buffers and inverters.
 - Gate-level runs use a netlist that keeps `pn_wgt`, `pn_sum` and `pn_trn` as
@@ -294,8 +398,6 @@ come first.
   costs one cycle, because squash-after needs a surviving branch.
 - The gshare comparison is not like for like, because gshare updates at once
   in trace order while Pinite-BPU runs under pipeline timing.
-- The store-set memory-dependence predictor, the second companion block, is
-  not in this repository.
 - The Pinite-ITP proofs that each update is applied once and in order, and
   that ctr and u saturate, are bounded at 13 and 12 cycles, because they did
   not close unbounded within five minutes. Longer runs are checked in
@@ -332,3 +434,28 @@ come first.
   because no tag is live in the sweep and squash-all is already held off
   there. It is kept as the specification states it, and a mutant on it could
   only be proved equivalent or waived.
+- The Pinite-MDP throughput run carries a single violation. Its trace has
+  few loads that alias an older store, and store sets learn those pairs at
+  once, so violations at rate are driven by the intake run and the random
+  tests, not by the throughput run.
+- `make synth_mdp` keeps only 3 ps beyond the 250 ps margin, on the D1 path
+  of slot 3. The layout at the plain clock has 387 ps of WC setup slack, but a
+  change on the D1 path needs a new synthesis run.
+- Pinite-MDP's STATUS is read from next values, so `pn_mcsr` recomputes the
+  next sweep-busy flag and queue level from the rules of the specification,
+  which `pn_mtab` and `pn_mtrn` also implement. Bound assertions compare the
+  two copies in every test.
+- The Pinite-MDP pipeline model explores tracking and training as two start
+  states that meet only in the sets a lookup returns, and the message model
+  has no ENABLE and no sweep other than the one after reset
+  (`doc/mdp_verification.rst`).
+- The Pinite-MDP mutant M72 is proved equivalent with SymbiYosys at the
+  delivered size, not with eqy.
+- The Pinite-MDP gate-level run rebuilds the table write interface from the
+  write pins of the memories of the first copy. The unit checkers, which read
+  internal signals, do not run there.
+- The simulator reports no cover properties, so the covers of the Pinite-MDP
+  checkers are counted under Verilator (`make coverage`). `protocol_error` is
+  waived there, because a passing run never breaks the port rules.
+- matrix and lz alias an older store in about 1% of their loads, so their
+  Pinite-MDP figures say little about dependence prediction.
