@@ -221,7 +221,7 @@ KNOWN_FAILS = $(foreach t,$(TESTS),$(if $($(t)_KNOWN_FAIL),$(t)))
 # The unbounded task "prove" runs in CI only where it closes in seconds, and
 # the others run by hand.
 FORMAL := $(patsubst dv/formal/%.sby,%,$(sort $(wildcard dv/formal/*/*.sby)))
-FORMAL_PROVE := sum/sum rcv/rcv csr/csr itp_rcv/recovery itp_upd/training
+FORMAL_PROVE := sum/sum rcv/rcv csr/csr itp_rcv/recovery itp_upd/training mdp_blk/answers mdp_blk/schedule
 
 formal: $(foreach f,$(FORMAL),build/formal/$(subst /,.,$(f)).log) \
         $(foreach f,$(FORMAL_PROVE),build/formal/$(subst /,.,$(f)).prove)

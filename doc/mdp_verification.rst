@@ -309,3 +309,111 @@ three cases. Every other point is hit.
 
 The Pinite-MDP part adds six builds and 30 runs, and took 2.3 minutes of
 wall-clock time with ``COV_JOBS=3``.
+
+Formal
+------
+
+``make formal`` runs the Pinite-MDP proofs on the whole block at SLOTS = 2,
+SSIT_W = 4, SSID_W = 2, SQ_W = 2 and VQ_W = 2, with the memories in their
+behavioural form. The properties are written once, in the checker
+``dv/sva/pn_mdp_inv_chk.sv``. It is bound into ``pn_mdp``, so its concurrent
+assertions run in every top-level test at both sizes, and the harness
+``dv/formal/mdp_blk/pn_mdp_formal.sv`` asserts the same conditions as
+immediate assertions. The checker holds a shadow of the specification with
+its own index and new-SSID folds:
+
+* the tracker as one flag a tag, with the set each store was looked up with,
+  and the tail;
+* the answer rule of "Dispatch and answer", applied to the sets that the
+  group's lookup returned;
+* the violation queue, its ready, the start rule and the sweep sequencer;
+* the merge rule, applied to the table at each start, and the table as the
+  schedule writes it in s + 3, s + 4 and the sweep cycles.
+
+The harness assumes only the rules of "Protocol errors": consecutive store
+tags from the tail, no store onto an entry still tracked, squashes of at most
+SQ stores and never younger than the first store in D1, and issues only from
+the answer cycle on and only once. Reset is taken in the first cycle and may
+come again at any time. ENABLE and the sweep requests are taken from
+``pn_mcsr`` as free inputs, so the register slave and the clear interval are
+not part of these proofs.
+
+================  ============================================================
+assertion         property
+================  ============================================================
+``ok_answer``     answer valid, slots, waits and tags equal the rule: the
+                  nearest earlier store slot of the set, else the youngest
+                  tracked store of the set that does not issue in D1, else
+                  none
+``ok_tracker``    every tracker entry equals the shadow: tracked, wrap, set
+                  and SSID
+``ok_window``     every tracked store lies within SQ below the tail
+``ok_tail``       the tail equals the shadow's while the tail is set
+``ok_ready``      the violation ready equals the queue level rule
+``ok_level``      the queue level equals the shadow's, so no violation is
+                  lost or taken twice
+``ok_start``      starts are made exactly in the cycles of the start rule
+``ok_read``       the training copy is read at L's word in s and S's word in
+                  s + 1
+``ok_write``      every table write, training or sweep, has the cycle, word,
+                  whole data and mask of the shadow
+``ok_swept``      after the last write of a sweep no entry is valid
+``ok_lookup``     every slot's set and SSID equal the table with every write
+                  made in its D0 cycle or earlier, gated by ENABLE and the
+                  sweep
+================  ============================================================
+
+Every ``.sby`` file has the tasks ``bmc`` and ``prove``, and all but
+``schedule.sby`` a task ``cover``. CI runs every ``bmc`` task and the
+``prove`` tasks of ``answers.sby`` and ``schedule.sby``. A step of the proof is
+one clock cycle. Step 0 is in reset, the synchronizer releases in step 3, and
+cycle 0 of the specification is step 4.
+
+Except in ``answers.sby``, the read data of every copy is cut and driven by a
+memory model in the harness. It returns the word as written, except for a
+read of a word written in the same cycle, which returns any value, so no
+result depends on what a memory returns for such a read.
+
+* ``answers.sby`` checks ``ok_answer``, ``ok_tracker``, ``ok_window`` and
+  ``ok_tail``. The table outputs are cut, so the sets of every slot are free
+  in every cycle and the result holds for any table. The task ``prove``
+  (abc pdr) proves them unbounded in about 3 seconds. ``bmc`` runs them to
+  depth 20 in about 3 seconds. ``cover`` reaches a full tracker squashed
+  whole, a full tracker after a tag wrap with an answer, an issue and a squash
+  of one store, an answer that leaves out a store issuing in D1, and an
+  in-group chain, all by step 8.
+* ``schedule.sby`` checks ``ok_ready``, ``ok_level``, ``ok_start``,
+  ``ok_read`` and ``ok_swept``. The task ``prove`` (abc pdr) proves them unbounded in about
+  35 seconds, and ``bmc`` runs them to depth 20 in about 2 seconds.
+* ``training.sby`` checks ``ok_write``. ``bmc``
+  runs it to depth 16 (cycle 11) in about 90 seconds. That depth covers the
+  reset sweep, three back-to-back violations with all their writes, and a
+  full queue held by a sweep request, which ``cover`` reaches by step 10
+  together with a start from a full queue, a two-word write and a sweep
+  request during training. A sweep that ends with violations queued after a
+  trained one is reached in step 14.
+* ``lookup.sby`` checks ``ok_lookup``. ``bmc`` runs it to depth 15 (cycle 10) in about 70 seconds, which
+  reaches lookups against the reset sweep and the writes of three
+  violations. ``cover`` reaches a lookup that meets a training write in its
+  D0 cycle, and one in its D1 cycle, by step 10. A separate run to depth 16
+  passed in about 4 minutes.
+
+``ok_write`` and ``ok_lookup`` are bounded only. abc pdr on ``training.sby``
+had reached frame 9 without a result after 10 minutes, and ``prove`` was not
+run on ``lookup.sby``, whose property rests on the same writes. k-induction
+would need lemmas on the write plan and the table contents that we have not
+written.
+
+Faults planted in copies of the RTL were found: a search that does not leave
+out the issues of its cycle (``bmc`` and ``prove`` of ``answers.sby``), no
+squash clear (``answers.sby``), no write bypass of the dispatch copies
+(``lookup.sby``), no forwarding of the write in flight to the store's word
+(``training.sby``), starts one cycle apart (``training.sby`` and
+``schedule.sby``) and sweep writes that carry training data (``prove`` of
+``schedule.sby``).
+
+The checker passed in the simulator in the full-size tests random_mix,
+random_start, reset_traffic, clear_in_training, enable_traffic,
+vio_back_to_back, sweep_vio and issue_race and in the small-size tests
+random_small, squash_small and reset_traffic_small. Under Verilator it passed
+random_mix at both sizes, and squash and reset_traffic at the small size.
