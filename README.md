@@ -8,11 +8,11 @@ Pinite-ITP below). Both sit in the front end. Pinite-MDP, the second
 companion, predicts memory dependences for the load-store unit (section
 Pinite-MDP below).
 
-This is release 1.1, which adds Pinite-ITP to release 1.0 of Pinite-BPU. In
-both blocks every listed feature is built and runs in the tests, and no known
-issue corrupts a prediction, a table or a register or leaves a port hung. The
-known issues at the end are performance findings and limits of the proofs,
-the layout and the gate-level runs.
+This is release 1.2, which adds Pinite-MDP to release 1.1 (Pinite-BPU and
+Pinite-ITP). In every block each listed feature is built and runs in the
+tests, and no known issue corrupts a prediction, a table or a register or
+leaves a port hung. The known issues at the end are performance findings and
+limits of the proofs, the layout and the gate-level runs.
 
 Pinite-BPU is a conditional-branch direction predictor for the front end of an
 eight-wide RV64 core. It implements the fast path-based neural predictor of
@@ -74,7 +74,7 @@ the plan is in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, for every block where a step covers them, in about
-CI_MINUTES minutes on eight cores. It needs
+30 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -314,7 +314,7 @@ every answer (`doc/workloads.rst`).
 | Gate level | one top-level test, with the control outputs known after reset | random_mix passes on the synthesized netlist started from unknown state, with its table writes compared, and the control outputs are known in all 20,085 cycles after reset | `make pnr` (pnr_mdp) |
 | Coverage | 90% of lines and branches in every unit, and the test plan's cover points | 100% of the lines (120), branches (118) and toggles that Verilator instruments, in every unit, and every cover point of the checkers and the scoreboard but one, waived with its reason | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-FORMAL_ROW
+| Formal | the invariants at a small size (SLOTS = 2, SSIT_W = 4, SSID_W = 2, SQ_W = 2) | every answer against the answer rule, the tracker against the stores entered and not issued, squashed or flushed, the violation queue (no violation lost or taken twice), the start schedule and no valid entry after a sweep, proved unbounded. Every table write against the merge rule and the schedule bounded at 16 cycles, and every lookup against the table bounded at 15, which reach three back-to-back violations, a full queue held by a sweep request and lookups that meet a write. The same properties run as concurrent assertions in every top-level test | `make formal` |
 | Protocol models | the messages and the pipeline model-checked before the tracker RTL | no counterexample, 5,476,073 states in 150 s and 189,632 states in 97 s | `make model` |
 
 Violations per 1,000 loads and the share of loads told to wait for a store
@@ -449,6 +449,12 @@ come first.
   states that meet only in the sets a lookup returns, and the message model
   has no ENABLE and no sweep other than the one after reset
   (`doc/mdp_verification.rst`).
+- The Pinite-MDP proofs of the table writes and of the lookups are bounded
+  at 16 and 15 cycles, because k-induction needs lemmas on the write plan and
+  the table that are not written, and pdr did not close the write proof in
+  ten minutes. Longer runs are checked in simulation by the same assertions.
+  The proofs take ENABLE and the sweep requests as free inputs, so the
+  register slave and the clear interval are checked in simulation only.
 - The Pinite-MDP mutant M72 is proved equivalent with SymbiYosys at the
   delivered size, not with eqy.
 - The Pinite-MDP gate-level run rebuilds the table write interface from the
