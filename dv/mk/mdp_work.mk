@@ -3,7 +3,7 @@
 # make targets runs them in full and prints the measured targets. The traces
 # come from mdp_traces.mk, which is read first. Program traces give figures
 # for information only, so their runs do not enforce the accuracy target.
-MDP_WORK_SIM = $(SIM) -f dv/tb_mdp/work/tb.f --top tb_mdp_work
+MDP_WORK_SIM = $(SIM) -f dv/tb_mdp/work/tb.f --top tb_mdp_top
 MDP_SYNTHETIC_TRACES = $(filter-out $(MDP_PROGRAM_TRACES),$(MDP_TRACES))
 MDP_FIRST_TRACE = $(firstword $(MDP_SYNTHETIC_TRACES))
 MDP_WORK_TIMEOUT := 2400

@@ -24,6 +24,9 @@ class pn_mdp_tests;
       "group_one_set": group_one_set();
       "chain": chain();
       "issue_race": issue_race();
+      "squash_flush": squash_flush();
+      "issue_squash_race": issue_squash_race();
+      "log2_at_interval": log2_at_interval();
       "vio_entries": vio_entries();
       "vio_back_to_back": vio_back_to_back();
       "sweep_vio": sweep_vio();
@@ -370,10 +373,10 @@ class pn_mdp_tests;
   // Stores held over the reset issue and are squashed afterwards, and every
   // port is used in the cycles around the first ready cycle.
   task reset_traffic();
+    pn_mdp_op stale_op;
     env.be.addr_delay_max = 20;
     env.be.data_delay_max = 20;
     for (int round = 0; round < 3; round++) begin
-      pn_mdp_op stale_op;
       int n = 0;
       env.run(600);
       env.be.hold_stores = 1;
@@ -384,6 +387,11 @@ class pn_mdp_tests;
       env.disp.hold = 1;
       env.be.events_on = 0;
       env.be.hold_stores = 0;
+
+      // Cleared in every round, because Verilator keeps a loop body's
+      // variable from one pass to the next, and the store of an earlier round
+      // has left the back end by now.
+      stale_op = null;
       foreach (env.be.live[i]) if (env.be.live[i].stale && env.be.live[i].store && !env.be.live[i].issued) stale_op = env.be.live[i];
       if (stale_op != null) env.be.force_squash_op = stale_op;
       env.run(30);
@@ -691,6 +699,161 @@ class pn_mdp_tests;
             $sformatf("%0d", env.be.n_met_in_answer_cycle));
     require(env.be.n_issue_in_d1_of_set >= 10, "random traffic issued too few stores in the D1 cycle of their set",
             $sformatf("%0d", env.be.n_issue_in_d1_of_set));
+  endtask
+
+  // A SQUASH AND A FLUSH IN ONE CYCLE
+  // The flush wins, so no store of the set is left for a later load to wait
+  // for, while the squash alone would leave the oldest.
+  task squash_flush();
+    bit [37:0] lx;
+    bit [37:0] sx;
+    pn_mdp_op s[$];
+    int both = env.sb.count("squash_and_flush");
+    calm();
+    lx = pc_free();
+    sx = pc_apart('{lx});
+    train(lx, sx);
+    for (int round = 0; round < 6; round++) begin
+      pn_mdp_op probe = load(lx);
+      pn_mdp_op behind = load(lx);
+      pn_mdp_dispatch_group g = group_of('{load(lx), store(sx), store(sx)}, 1);
+      longint killed = 0;
+      int n = 3 + round % 3;
+      if (n > cfg.sq() - 2) n = cfg.sq() - 2;
+      clean();
+      s.delete();
+      for (int k = 0; k < n; k++) begin
+        s.push_back(store(sx));
+        dispatch_ops('{s[k]});
+      end
+      require(env.be.unissued_stores() == n, "stores of the set not held", $sformatf("%0d of %0d",
+              env.be.unissued_stores(), n));
+
+      // Group in D1, and in odd rounds a load offered in the event cycle
+      killed = env.model.n_killed;
+      send(g);
+      if (round % 2) send(group_of('{behind}, 1));
+      env.step();
+      env.be.force_flush = 1;
+      env.be.force_squash_op = s[1];
+      env.step();
+      env.step();
+      require(env.last.in.flush && env.last.in.squash_valid && int'(env.last.in.squash_tag) == s[1].tag,
+              "squash from the second store not driven with the flush", $sformatf("flush %b squash %b F %0d",
+              env.last.in.flush, env.last.in.squash_valid, env.last.in.squash_tag));
+      require(env.model.n_killed == killed + 1, "group in D1 not killed by the flush");
+      settle();
+      if (round % 2) expect_wait(behind, null, "load taken in the cycle of a squash and a flush");
+
+      dispatch_ops('{probe});
+      expect_wait(probe, null, "load after a squash and a flush");
+      issue_all();
+    end
+    env.sb.require("squash_and_flush", both + 6);
+    thaw();
+    env.run(2000);
+  endtask
+
+  // AN ISSUE AND A SQUASH OF ONE STORE
+  // The squash is from s1. The issue is of a store that the squash covers, of
+  // one it does not, or of both, and a covered store is on port 0. From round
+  // 4 the loads are offered in the cycle of the squash, and s1 no longer
+  // issues, because the new store of that group takes its tag (F) and an issue
+  // of that tag would come before the new store's answer.
+  task issue_squash_race();
+    bit [37:0] lx;
+    bit [37:0] sx;
+    int port0[8] = '{3, 0, 3, 1, 3, 0, 3, 2};
+    int port1[8] = '{-1, -1, 0, 2, -1, -1, 0, 3};  // -1 for no second issue
+    int met = env.sb.count("issue_and_squash_of_one_store");
+    calm();
+    lx = pc_free();
+    sx = pc_apart('{lx});
+    train(lx, sx);
+    for (int round = 0; round < 8; round++) begin
+      pn_mdp_op s[4];
+      pn_mdp_op ops[$] = '{load(lx), store(sx), load(lx)};
+      pn_mdp_dispatch_group g = group_of(ops);
+      pn_mdp_op left = null;
+      clean();
+      foreach (s[i]) s[i] = store(sx);
+      dispatch_ops('{s[0], s[1]});
+      dispatch_ops('{s[2], s[3]});
+      foreach (s[i]) require(s[i].answered && !s[i].issued, "store of the set not answered and held", s[i].image());
+
+      if (round >= 4) send(g);
+      env.be.force_squash_op = s[1];
+      env.be.force_issue.push_back(s[port0[round]].tag);
+      if (port1[round] >= 0) env.be.force_issue.push_back(s[port1[round]].tag);
+      env.step();
+      env.step();
+      require(env.last.in.squash_valid && !env.last.in.flush && int'(env.last.in.squash_tag) == s[1].tag,
+              "squash from s1 not driven");
+      require(env.last.in.issue_valid[0] && int'(env.last.in.issue_tag[0]) == s[port0[round]].tag,
+              "store issue not driven on port 0 with the squash");
+      if (port1[round] >= 0)
+        require(env.last.in.issue_valid[1] && int'(env.last.in.issue_tag[1]) == s[port1[round]].tag,
+                "store issue not driven on port 1 with the squash");
+      if (!s[0].issued) left = s[0];
+
+      // Loads of the set, with a new store between them
+      if (round < 4) send(g);
+      settle();
+      require(g.accept_cycle >= 0, "group after the squash not accepted");
+      expect_wait(ops[0], left, "load after an issue and a squash of one store");
+      expect_wait(ops[1], left, "store after an issue and a squash of one store");
+      if (cfg.slots > 2) expect_wait(ops[2], ops[1], "load behind the new store");
+      issue_all();
+    end
+    env.sb.require("issue_and_squash_of_one_store", met + 8);
+    thaw();
+    env.run(2000);
+  endtask
+
+  // CLEAR_LOG2 WRITTEN IN THE CYCLE THAT THE INTERVAL ENDS
+  // The write wins: no sweep at the end of the first interval, and the next
+  // comes 2^10 cycles after the second write. Violations arrive in every
+  // cycle of the second round.
+  task log2_at_interval();
+    int lost = env.sb.count("interval_request_lost_to_log2_write");
+    ready();
+    for (int round = 0; round < 2; round++) begin
+      pn_mdp_apb_op first;
+      pn_mdp_apb_op second;
+      longint sweeps = 0;
+      longint sweep_seen = -1;
+      bit [31:0] count_before;
+      bit [31:0] count_after;
+      env.be.intake = round;
+      env.apb_read(MDP_NSWEEP, count_before);
+      sweeps = env.model.n_sweeps;
+      first = env.apb.add(1, MDP_CLEAR_LOG2, 10);
+      while (!first.done) env.step();
+
+      // A transfer queued now is in its access phase two cycles later.
+      while (env.cycle < first.access_cycle + 1024 - 2) env.step();
+      second = env.apb.add(1, MDP_CLEAR_LOG2, 10);
+      while (!second.done) env.step();
+      require(second.access_cycle == first.access_cycle + 1024, "second CLEAR_LOG2 write not at the interval end",
+              $sformatf("first %0d second %0d", first.access_cycle, second.access_cycle));
+      require(env.sb.count("interval_request_lost_to_log2_write") == lost + round + 1,
+              "interval request not lost to the CLEAR_LOG2 write");
+
+      while (sweep_seen < 0 && env.cycle < second.access_cycle + 1024 + 40) begin
+        env.step();
+        if (env.model.n_sweeps > sweeps) sweep_seen = env.cycle - 1;
+      end
+      require(sweep_seen >= second.access_cycle + 1024 && sweep_seen <= second.access_cycle + 1024 + 8,
+              "sweep not 2^10 cycles after the second CLEAR_LOG2 write",
+              $sformatf("second write %0d, first sweep write %0d", second.access_cycle, sweep_seen));
+      env.be.intake = 0;
+      env.wait_sweep();
+      env.apb_read(MDP_NSWEEP, count_after);
+      require(count_after == count_before + 1, "NSWEEP does not count one sweep",
+              $sformatf("%0d then %0d", count_before, count_after));
+    end
+    env.apb_write(MDP_CLEAR_LOG2, 0);
+    env.run(1000);
   endtask
 
   // VIOLATIONS ON ONE WORD AND ONE ENTRY, AND THE MERGE CASES

@@ -90,7 +90,12 @@ module tb_mdp_top #(
   initial begin
     pn_mdp_tb_pkg::pn_mdp_cfg   cfg;
     pn_mdp_tb_pkg::pn_mdp_env   env;
+    // The trace bench runs its own test list on the same top.
+`ifdef PN_MDP_WORK
+    pn_mdp_work_pkg::pn_mdp_work_tests tests;
+`else
     pn_mdp_tb_pkg::pn_mdp_tests tests;
+`endif
     string                      name;
     bus.rst_n = 1'b1;
     if (!$value$plusargs("TEST=%s", name)) $fatal(1, "TEST FAILED: no +TEST given");

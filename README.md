@@ -92,7 +92,7 @@ described in `tools/README.rst`.
 | `make synth` | full-size synthesis of Pinite-BPU at 400 MHz against the ASAP7 slow corner |
 | `make synth_itp`, `make synth_mdp` | the same for Pinite-ITP and Pinite-MDP |
 | `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs, of Pinite-BPU at H = 7 and of Pinite-ITP and Pinite-MDP whole at full size (`make pnr_itp` and `make pnr_mdp` alone, outside CI) |
-| `make model` | the two Murphi protocol models of Pinite-MDP, checked with Rumur (outside CI) |
+| `make model` | the two Murphi protocol models of Pinite-MDP, checked with Rumur from the Debian package `rumur` (outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
 | `make traces` | the program, threshold, throughput, indirect-branch and memory traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
