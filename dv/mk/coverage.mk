@@ -89,18 +89,16 @@ ITP_COV_RUNS := \
   itp_small:random_mix:131 itp_small:random_recovery:133 itp_small:alloc_u_full:134 \
   itab_small:unit:2 iupd:unit:1
 
-# Pinite-MDP runs, with the tests and seeds of the simulator runs but one. The
-# small reset_traffic runs with seed 346, because with Verilator's random stream
-# seeds 344, 345 and 348 aim the directed squash of that test at a store that
-# has already left the testbench, which stops the run.
+# Pinite-MDP runs, with the tests and seeds of the simulator runs.
 MDP_COV_RUNS := \
   mdp:random_mix:302 mdp:random_mix:303 mdp:random_mix:304 mdp:random_mix:305 \
   mdp:squash:311 mdp:reset_traffic:312 mdp:clear_log2:313 mdp:clear_in_training:314 \
   mdp:enable_pending:315 mdp:group_one_set:321 mdp:chain:322 mdp:issue_race:323 \
   mdp:vio_entries:324 mdp:vio_back_to_back:325 mdp:sweep_vio:326 mdp:log2_traffic:327 \
-  mdp:enable_traffic:328 mdp:apb_regs:329 mdp:counters:330 mdp:random_start:351 mdp:random_start:352 \
+  mdp:enable_traffic:328 mdp:apb_regs:329 mdp:counters:330 mdp:squash_flush:331 mdp:issue_squash_race:332 \
+  mdp:log2_at_interval:333 mdp:random_start:351 mdp:random_start:352 \
   mdp_small:random_mix:341 mdp_small:random_mix:342 mdp_small:random_mix:343 mdp_small:squash:344 \
-  mdp_small:reset_traffic:346 \
+  mdp_small:reset_traffic:345 \
   mdp_mtrk:unit:1 mdp_mtrn:unit:1 mdp_mtab:unit:1 mdp_mcsr:unit:1
 
 cov_field = $(word $(2),$(subst :, ,$(1)))

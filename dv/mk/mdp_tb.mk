@@ -34,6 +34,12 @@ mdp_enable_traffic_CMD = $(MDP_TB) --seed 328 +TEST=enable_traffic
 mdp_apb_regs_CMD = $(MDP_TB) --seed 329 +TEST=apb_regs
 mdp_counters_CMD = $(MDP_TB) --seed 330 +TEST=counters
 
+# Meeting points of the interface chapter
+TESTS += mdp_squash_flush mdp_issue_squash_race mdp_log2_at_interval
+mdp_squash_flush_CMD = $(MDP_TB) --seed 331 +TEST=squash_flush
+mdp_issue_squash_race_CMD = $(MDP_TB) --seed 332 +TEST=issue_squash_race
+mdp_log2_at_interval_CMD = $(MDP_TB) --seed 333 +TEST=log2_at_interval
+
 # Small size
 TESTS += mdp_random_small mdp_random_small_2 mdp_random_small_3 mdp_squash_small mdp_reset_traffic_small
 mdp_random_small_CMD = $(MDP_TB) --seed 341 $(addprefix -G,$(MDP_TB_SMALL)) +TEST=random_mix
