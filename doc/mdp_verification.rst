@@ -253,7 +253,7 @@ Coverage
 the other two blocks (``build/cov/mdp``). It builds the top-level testbench at
 the delivered size and at the small size (SLOTS = 2, SSIT_W = 4, SSID_W = 2,
 SQ_W = 2, VQ_W = 2), and the unit testbenches of the tracker, the training,
-the table and the register unit at the delivered size. It runs 26 top-level
+the table and the register unit at the delivered size. It runs 29 top-level
 tests with the names and seeds of the simulator runs (``model_selftest`` is
 left out because it drives no RTL) and each unit testbench once.
 
@@ -262,10 +262,6 @@ top-level stimulus reaches: an issue in the entry cycle of its own store, an
 issue and a squash of one store, the training forwards of a violation that
 started four cycles earlier, a clear request while a sweep is pending, and an
 interval request that a running sweep drops or that a CLEAR_LOG2 write beats.
-
-The small ``reset_traffic`` run uses seed 346 in place of 345. With
-Verilator's random stream, seeds 344, 345 and 348 aim the directed squash of
-that test at a store that has already left the testbench, and the test stops.
 
 Results
 ~~~~~~~
@@ -293,22 +289,15 @@ Cover points
 
 For this block the report requires every cover property of the bound checkers
 (56) and every cover point that the scoreboard counts (67) to be hit, and it
-fails otherwise. Six are waived, each with its reason:
+fails otherwise. One is waived: ``protocol_error`` counts broken port rules,
+which stop a top-level run. The directed tests ``mdp_squash_flush``,
+``mdp_issue_squash_race`` and ``mdp_log2_at_interval`` reach the squash in a
+flush cycle, the issue of a store in the cycle that squashes it and the
+CLEAR_LOG2 write in the cycle that the interval ends.
 
-* ``protocol_error`` counts broken port rules, which stop a top-level run.
-* ``squash_and_flush`` and its port cover ``c_squash_and_flush`` need a squash
-  in a flush cycle, which the random tests give only by rare chance.
-* ``issue_and_squash_of_one_store`` and ``c_issue_and_squash_of_one_store``
-  need an issue of a tracked store in the cycle that squashes it, which no
-  test drives.
-* ``interval_request_lost_to_log2_write`` needs a CLEAR_LOG2 write in the
-  cycle that the interval ends.
-
-The tracker and register unit testbenches reach the unit side of the last
-three cases. Every other point is hit.
-
-The Pinite-MDP part adds six builds and 30 runs, and took 2.3 minutes of
-wall-clock time with ``COV_JOBS=3``.
+The Pinite-MDP part adds six builds and 33 runs. With the 30 runs it had
+before the three directed tests joined, it took 2.3 minutes of wall-clock
+time with ``COV_JOBS=3``.
 
 Formal
 ------
