@@ -74,7 +74,7 @@ the plan is in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, for every block where a step covers them, in about
-30 minutes on eight cores. It needs
+15 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
