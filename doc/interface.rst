@@ -164,9 +164,10 @@ offset_1 > offset_0. A block with no valid slot is accepted and answered like
 any other.
 
 A block accepted in cycle c is answered in cycle c + 2 with ``pn_rsp_valid_p2``
-high, unless it is killed (see Recovery and Flush). The response has no ready.
-One response is given for each block that is not killed, in acceptance order.
-In the response:
+high, unless it is killed (see Recovery and Flush). The branches of a block
+accepted in cycle c are allocated at the end of cycle c + 1. The response has
+no ready. One response is given for each block that is not killed, in
+acceptance order. In the response:
 
 * Slot 0 is answered when it was valid, and slot 1 when it was valid and slot 0
   was predicted not taken.
@@ -178,9 +179,12 @@ The registered part of ``pn_req_ready_p0`` is high in every cycle unless the
 block is in reset or in the clear sweep, or unless, counted after the previous
 cycle, the live branches plus two for a block accepted in that cycle plus two
 more exceed RING. A block counts as two branches until it is allocated,
-whatever its valid slots. With two-branch blocks spread evenly over 30% of the
-blocks and every branch committed a mean of 45 cycles after its block is
-accepted, ready stays high.
+whatever its valid slots. Ring room therefore never holds ready low when every
+branch commits at most RING/2 - 1 cycles (31) after its block is accepted,
+whatever the blocks hold. At longer commit latencies ready falls in any cycle
+that follows an acceptance with more than RING - 4 branches live. That happens
+where two-branch blocks cluster, and where retire stalls lengthen the latency
+because training fills the update queue.
 
 The row of a slot is the XOR of the 10-bit fields of its PC::
 
@@ -207,12 +211,24 @@ may be held while ready is low, and the commit happens in the cycle both are
 high. The outcome of a commit must equal the outcome of the resolution of its
 branch. A commit and the resolution of the same branch may fall in one cycle.
 
+A commit slot takes effect only when a tag is live for it: slot 0 when at least
+one tag is live and slot 1 when at least two are, counted at the start of the
+cycle. A commit slot that transfers without a live tag is ignored. It trains
+nothing, leaves R, G and path alone and is not counted in NCMT or NMISP. This
+covers a commit that the core holds across a reset of the block.
+
 The update queue has UQ entries. A commit that trains pushes one update of
 H + 1 ops (one per bank) into the queue, in commit order, and the n-th update
-pushed since reset occupies entry n mod UQ. An entry is freed once all its ops
-have taken effect. ``pn_cmt_ready`` is low whenever accepting two more commits
-could overflow the queue, so no update is dropped. A cycle with
-``pn_cmt_valid[0]`` high and ``pn_cmt_ready`` low is a retire stall cycle.
+pushed since reset occupies entry n mod UQ. An update is pushed at the end of
+the T1 cycle of its commit (the cycle after the commit is accepted). Entries
+are freed in queue order, at most two a cycle. An entry is freed in the first
+cycle after the report of its last op (Training visibility) in which its older
+entry is freed too, in that cycle or before, and in which it is at most the
+second entry freed. STATUS.UQ_LEVEL in cycle x counts the updates pushed in
+cycles up to x - 1 and not freed in cycles up to x - 1. ``pn_cmt_ready`` is
+low whenever accepting two more commits could overflow the queue, so no
+update is dropped. A cycle with ``pn_cmt_valid[0]`` high and ``pn_cmt_ready``
+low is a retire stall cycle.
 
 Training visibility
 ~~~~~~~~~~~~~~~~~~~
@@ -230,11 +246,12 @@ others:
 * Each op moves its weight one saturating step in the cycle it is reported,
   however many ops share that weight in that cycle.
 
-An op is reported no earlier than the cycle after the T1 cycle of its commit
-(T1 is the cycle after the commit is accepted). A request that falls between
-the commit and the report of an op can see either value, and the report
-decides which. The scoreboard checks every y by applying each op to the model
-in the cycle the report names.
+An op is reported no earlier than the cycle after the T1 cycle of its commit.
+Every op of an update is reported before the update UQ places later is
+pushed, so a block accepted after the T1 cycle of that later update sees it.
+A request that falls between the T1 cycle of an op's commit and that bound
+can see either value, and the report decides which. The scoreboard checks
+every y by applying each op to the model in the cycle the report names.
 
 Registers
 ~~~~~~~~~
@@ -243,8 +260,9 @@ The registers sit on an APB3 slave with zero wait states. ``pn_apb_pready`` is
 low during reset and in the first cycle after it, and high in every other
 cycle. A transfer whose access phase falls in that first cycle gets one wait
 state, so a setup phase that started in reset still reads correct data.
-Addresses are byte addresses, and every register is 32 bits wide and word
-aligned.
+The access cycle of a transfer is the cycle in which it completes
+(``pn_apb_penable`` and ``pn_apb_pready`` high). Addresses are byte addresses,
+and every register is 32 bits wide and word aligned.
 
 ========  ======  ======  ==========  ============================================
 offset    name    access  reset       contents
@@ -286,10 +304,10 @@ write to STATUS or CONFIG is ignored without error. A transfer to any other
 offset, or to an address whose bits 1:0 are not zero, completes with
 ``pn_apb_pslverr`` high, writes nothing and reads zero.
 
-Read data is the value at the start of the access phase. A write to CTRL or
-THETA whose access phase is cycle a takes effect in cycle a + 1. It governs
-each block that is in P1 (the cycle after its acceptance) in cycle a + 1 or
-later, and each commit that is in T1 in cycle a + 1 or later.
+Read data is the value that the register holds in the access cycle. A write to
+CTRL or THETA whose access phase is cycle a takes effect in cycle a + 1. It
+governs each block that is in P1 (the cycle after its acceptance) in cycle
+a + 1 or later, and each commit that is in T1 in cycle a + 1 or later.
 
 While ENABLE is 0, every answered slot is predicted not taken, and y is still
 computed and returned. SR, SG, the ring and recovery work as usual and no
@@ -373,8 +391,12 @@ readies rise together in the first cycle after the sweep, which is the first
 cycle in which STATUS.SWEEP_BUSY reads 0. After reset SR, SG, R, G and path
 are zero, the ring and update queue are empty, and the registers hold their
 reset values. Resolutions, squash-afters, commits and flushes presented during
-reset or the sweep are ignored, because no tag is live then. The block has one
-clock domain and one reset.
+reset or the sweep are ignored, because no tag is live then. A commit
+presented while no tag is live is ignored and not counted (Commit). Blocks
+accepted before a reset are not answered. The core must drop resolutions,
+squash-afters and commits of branches allocated before a reset before the
+first branch after the reset is allocated, because that branch takes tag 0
+again. The block has one clock domain and one reset.
 
 Meeting points
 ~~~~~~~~~~~~~~
@@ -390,6 +412,10 @@ two mispredicting resolutions              the older wins, in either port order 
 a resolution and the commit of its branch  the resolution is acted on and the commit
                                            completes. When it mispredicts, the branch is
                                            the youngest survivor and retires at that edge.
+a squash-after and the commit of its       the squash-after is acted on and the commit
+branch                                     completes. The branch is the youngest survivor
+                                           and retires at that edge.
+a commit and no live tag for its slot      the commit slot is ignored and not counted
 a redirect and a flush                     the flush wins
 a redirect and a new request               the request is the corrected block
 a flush and a new request                  the request is killed
@@ -406,13 +432,16 @@ Protocol errors
 ~~~~~~~~~~~~~~~
 
 The cases below break the protocol of the core. The hardware ignores a
-resolution or squash-after whose tag is not live, and its behaviour in the
-other cases is undefined. Bound assertions in the testbench flag each of them.
+resolution or squash-after whose tag is not live and a commit slot with no live
+tag, and its behaviour in the other cases is undefined. Bound assertions in the testbench flag each of them.
 
 * A resolution or squash-after of a tag that is not live.
 * A second resolution of one branch, or a resolution after its commit.
-* A commit whose tag is not the oldest live (slot 0) or the next (slot 1), or
-  a commit with slot 1 valid and slot 0 not.
+* A commit whose tag is not the oldest live (slot 0) or the next (slot 1)
+  while a tag is live for its slot, or a commit with slot 1 valid and slot 0
+  not.
+* A resolution, squash-after or commit of a branch allocated before a reset,
+  presented once the first branch after the reset is allocated.
 * A request that breaks the slot rules.
 * A commit outcome that differs from the resolution outcome.
 
@@ -601,7 +630,8 @@ chunk. The response has no ready. One response is given for each block that is
 not killed, in acceptance order. In the response:
 
 * ``pn_irsp_slot_valid_p2`` is the slot valid bit of the request. A block
-  without an indirect branch is accepted and answered like any other.
+  without an indirect branch is accepted and answered like any other, and
+  takes no tag.
 * ``pn_irsp_hit_p2``, ``pn_irsp_target_p2`` and ``pn_irsp_strong_p2`` are as in
   Lookup, and ``pn_irsp_tag_p2`` is the tag of the branch. All four are
   undefined when the slot is not answered.
@@ -826,7 +856,8 @@ ignored without error. A transfer to any other offset, or to an address whose
 bits 1:0 are not zero, completes with ``pn_iapb_pslverr`` high, writes nothing
 and reads zero.
 
-Read data is the value at the start of the access phase. UQ_LEVEL reads Q as
+Read data is the value that the register holds in the access cycle. UQ_LEVEL
+reads Q as
 defined under Commit. A write to CTRL whose access phase is cycle a takes
 effect in cycle a + 1. It governs each block in P1 in cycle a + 1 or later and
 each commit in T1 in cycle a + 1 or later.
@@ -1293,8 +1324,8 @@ to an address whose bits 1:0 are not zero, completes with
 
 A write of N to CLEAR_LOG2 stores 0 when N is 0, 10 when N is 1 to 10, 30 when
 N is 30 or 31, and N otherwise, so that sweeps cannot run back to back. Read
-data is the value at the start of the access phase. VQ_LEVEL reads the
-violations queued at the start of the access phase.
+data is the value that the register holds in the access cycle. VQ_LEVEL reads
+the violations queued at the start of the access cycle.
 
 The counters count up and wrap at 2^32. NLOAD, NSTORE, NLOAD_WAIT and
 NSTORE_WAIT count in the answer cycle, by up to SLOTS a cycle. NVIOL and
