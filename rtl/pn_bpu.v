@@ -110,6 +110,7 @@ module pn_bpu #(
   // weight store
   wire [SLOTS*ROWW_W-1:0] pn_wgt_w_p1;
   wire pn_wgt_sweep;
+  wire pn_wgt_sweep_next;
   wire [SLOTS*BANKS-1:0] pn_wgt_op_take;
   wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
@@ -124,6 +125,7 @@ module pn_bpu #(
   // branch tracker
   wire [SLOTS*TAG_W-1:0] pn_trk_tag_p1;
   wire pn_trk_room_q;
+  wire [SLOTS-1:0] pn_trk_live_q;
   wire [PTR_W-1:0] pn_trk_head_q;
   wire [PTR_W-1:0] pn_trk_occ_q;
   wire [RING-1:0] pn_trk_dir_q;
@@ -151,7 +153,7 @@ module pn_bpu #(
   wire [SLOTS*BANKS*LOG2N-1:0] pn_trn_op_row_q;
   wire [SLOTS*BANKS-1:0] pn_trn_op_inc_q;
   wire [SLOTS*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
-  wire [UQ_W:0] pn_trn_uq_level;
+  wire [UQ_W:0] pn_trn_uq_level_next;
   wire [SLOTS-1:0] pn_trn_ev_cmt;
   wire [SLOTS-1:0] pn_trn_ev_misp;
   wire pn_trn_ev_stall;
@@ -226,6 +228,7 @@ module pn_bpu #(
       .pn_req_row_p0    (pn_req_row_p0),
       .pn_wgt_w_p1      (pn_wgt_w_p1),
       .pn_wgt_sweep     (pn_wgt_sweep),
+      .pn_wgt_sweep_next(pn_wgt_sweep_next),
       .pn_trn_op_valid_q(pn_trn_op_valid_q),
       .pn_trn_op_row_q  (pn_trn_op_row_q),
       .pn_trn_op_inc_q  (pn_trn_op_inc_q),
@@ -292,6 +295,7 @@ module pn_bpu #(
       .pn_rcv_flush        (pn_rcv_flush),
       .pn_trk_tag_p1       (pn_trk_tag_p1),
       .pn_trk_room_q       (pn_trk_room_q),
+      .pn_trk_live_q       (pn_trk_live_q),
       .pn_trk_head_q       (pn_trk_head_q),
       .pn_trk_occ_q        (pn_trk_occ_q),
       .pn_trk_dir_q        (pn_trk_dir_q),
@@ -337,34 +341,35 @@ module pn_bpu #(
       .RING_W(RING_W),
       .UQ_W  (UQ_W)
   ) u_trn (
-      .clk               (clk),
-      .rst_n             (pn_rst_sync_n),
-      .pn_cmt_valid      (pn_cmt_valid),
-      .pn_cmt_ready      (pn_cmt_ready),
-      .pn_cmt_tag        (pn_cmt_tag),
-      .pn_cmt_taken      (pn_cmt_taken),
-      .pn_wgt_sweep      (pn_wgt_sweep),
-      .pn_csr_enable     (pn_csr_enable),
-      .pn_csr_theta      (pn_csr_theta),
-      .pn_trn_cmt_fire_t0(pn_trn_cmt_fire_t0),
-      .pn_trk_cmt_row_t1 (pn_trk_cmt_row_t1),
-      .pn_trk_cmt_y_t1   (pn_trk_cmt_y_t1),
-      .pn_trk_cmt_dir_t1 (pn_trk_cmt_dir_t1),
-      .pn_trk_cmt_pwgt_t1(pn_trk_cmt_pwgt_t1),
-      .pn_trn_r_next     (pn_trn_r_next),
-      .pn_trn_g_next     (pn_trn_g_next),
-      .pn_trn_r_q        (pn_trn_r_q),
-      .pn_trn_g_q        (pn_trn_g_q),
-      .pn_trn_op_valid_q (pn_trn_op_valid_q),
-      .pn_trn_op_row_q   (pn_trn_op_row_q),
-      .pn_trn_op_inc_q   (pn_trn_op_inc_q),
-      .pn_trn_op_entry_q (pn_trn_op_entry_q),
-      .pn_wgt_op_take    (pn_wgt_op_take),
-      .pn_wgt_wait_q     (pn_wgt_wait_q),
-      .pn_trn_uq_level   (pn_trn_uq_level),
-      .pn_trn_ev_cmt     (pn_trn_ev_cmt),
-      .pn_trn_ev_misp    (pn_trn_ev_misp),
-      .pn_trn_ev_stall   (pn_trn_ev_stall)
+      .clk                 (clk),
+      .rst_n               (pn_rst_sync_n),
+      .pn_cmt_valid        (pn_cmt_valid),
+      .pn_cmt_ready        (pn_cmt_ready),
+      .pn_cmt_tag          (pn_cmt_tag),
+      .pn_cmt_taken        (pn_cmt_taken),
+      .pn_wgt_sweep        (pn_wgt_sweep),
+      .pn_csr_enable       (pn_csr_enable),
+      .pn_csr_theta        (pn_csr_theta),
+      .pn_trn_cmt_fire_t0  (pn_trn_cmt_fire_t0),
+      .pn_trk_live_q       (pn_trk_live_q),
+      .pn_trk_cmt_row_t1   (pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1     (pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1   (pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1  (pn_trk_cmt_pwgt_t1),
+      .pn_trn_r_next       (pn_trn_r_next),
+      .pn_trn_g_next       (pn_trn_g_next),
+      .pn_trn_r_q          (pn_trn_r_q),
+      .pn_trn_g_q          (pn_trn_g_q),
+      .pn_trn_op_valid_q   (pn_trn_op_valid_q),
+      .pn_trn_op_row_q     (pn_trn_op_row_q),
+      .pn_trn_op_inc_q     (pn_trn_op_inc_q),
+      .pn_trn_op_entry_q   (pn_trn_op_entry_q),
+      .pn_wgt_op_take      (pn_wgt_op_take),
+      .pn_wgt_wait_q       (pn_wgt_wait_q),
+      .pn_trn_uq_level_next(pn_trn_uq_level_next),
+      .pn_trn_ev_cmt       (pn_trn_ev_cmt),
+      .pn_trn_ev_misp      (pn_trn_ev_misp),
+      .pn_trn_ev_stall     (pn_trn_ev_stall)
   );
 
   // REGISTERS
@@ -386,8 +391,8 @@ module pn_bpu #(
       .pn_apb_pslverr      (pn_apb_pslverr),
       .pn_csr_enable       (pn_csr_enable),
       .pn_csr_theta        (pn_csr_theta),
-      .pn_wgt_sweep        (pn_wgt_sweep),
-      .pn_trn_uq_level     (pn_trn_uq_level),
+      .pn_wgt_sweep_next   (pn_wgt_sweep_next),
+      .pn_trn_uq_level_next(pn_trn_uq_level_next),
       .pn_rsp_slot_valid_p2(pn_rsp_slot_valid_p2),
       .pn_trn_ev_cmt       (pn_trn_ev_cmt),
       .pn_trn_ev_misp      (pn_trn_ev_misp),

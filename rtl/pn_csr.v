@@ -18,8 +18,8 @@ module pn_csr #(
     pn_apb_pslverr,
     pn_csr_enable,
     pn_csr_theta,
-    pn_wgt_sweep,
-    pn_trn_uq_level,
+    pn_wgt_sweep_next,
+    pn_trn_uq_level_next,
     pn_rsp_slot_valid_p2,
     pn_trn_ev_cmt,
     pn_trn_ev_misp,
@@ -49,8 +49,8 @@ module pn_csr #(
   output wire [THETA_W-1:0] pn_csr_theta;
 
   // STATUS AND EVENTS
-  input wire pn_wgt_sweep;
-  input wire [UQ_W:0] pn_trn_uq_level;
+  input wire pn_wgt_sweep_next;
+  input wire [UQ_W:0] pn_trn_uq_level_next;
   input wire [SLOTS-1:0] pn_rsp_slot_valid_p2;
   input wire [SLOTS-1:0] pn_trn_ev_cmt;
   input wire [SLOTS-1:0] pn_trn_ev_misp;
@@ -143,13 +143,13 @@ module pn_csr #(
   end
 
   // READ DATA
-  // Counters are read from their next values at the end of the setup phase,
-  // which is their value at the start of the access phase.
+  // Read data is loaded at the end of the setup phase, so counters and STATUS
+  // are taken from their next values, which they hold in the access cycle.
   wire [DATA_W-1:0] pn_csr_status = {
     {(DATA_W - STATUS_LEVEL - UQ_W - 1) {1'b0}},
-    pn_trn_uq_level,
+    pn_trn_uq_level_next,
     {(STATUS_LEVEL - STATUS_SWEEP - 1) {1'b0}},
-    pn_wgt_sweep
+    pn_wgt_sweep_next
   };
 
   reg [DATA_W-1:0] pn_csr_rdata;

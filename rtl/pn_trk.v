@@ -25,6 +25,7 @@ module pn_trk #(
     pn_rcv_flush,
     pn_trk_tag_p1,
     pn_trk_room_q,
+    pn_trk_live_q,
     pn_trk_head_q,
     pn_trk_occ_q,
     pn_trk_dir_q,
@@ -62,6 +63,7 @@ module pn_trk #(
   input wire pn_rcv_flush;
   output wire [SLOTS*TAG_W-1:0] pn_trk_tag_p1;
   output reg pn_trk_room_q;
+  output reg [SLOTS-1:0] pn_trk_live_q;  // at least one, at least two tags live
   output reg [PTR_W-1:0] pn_trk_head_q;
   output reg [PTR_W-1:0] pn_trk_occ_q;
   output reg [RING-1:0] pn_trk_dir_q;
@@ -179,17 +181,25 @@ module pn_trk #(
   wire pn_trk_room_d = pn_trk_occ_d <=
       (pn_req_fire_p0 ? ROOM_FIRE[PTR_W-1:0] : ROOM_IDLE[PTR_W-1:0]);
 
+  // A commit slot fires only on a live tag, so a commit held across a reset
+  // cannot retire from an empty ring.
+  wire [SLOTS-1:0] pn_trk_live_d = {
+    pn_trk_occ_d > {{(PTR_W - 1) {1'b0}}, 1'b1}, pn_trk_occ_d != {PTR_W{1'b0}}
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pn_trk_head_q <= {PTR_W{1'b0}};
       pn_trk_tail_q <= {PTR_W{1'b0}};
       pn_trk_occ_q  <= {PTR_W{1'b0}};
       pn_trk_room_q <= 1'b0;
+      pn_trk_live_q <= {SLOTS{1'b0}};
     end else begin
       pn_trk_head_q <= pn_trk_head_d;
       pn_trk_tail_q <= pn_trk_tail_d;
       pn_trk_occ_q  <= pn_trk_occ_d;
       pn_trk_room_q <= pn_trk_room_d;
+      pn_trk_live_q <= pn_trk_live_d;
     end
   end
 

@@ -16,6 +16,7 @@ module pn_trn #(
     pn_csr_enable,
     pn_csr_theta,
     pn_trn_cmt_fire_t0,
+    pn_trk_live_q,
     pn_trk_cmt_row_t1,
     pn_trk_cmt_y_t1,
     pn_trk_cmt_dir_t1,
@@ -30,7 +31,7 @@ module pn_trn #(
     pn_trn_op_entry_q,
     pn_wgt_op_take,
     pn_wgt_wait_q,
-    pn_trn_uq_level,
+    pn_trn_uq_level_next,
     pn_trn_ev_cmt,
     pn_trn_ev_misp,
     pn_trn_ev_stall
@@ -64,6 +65,7 @@ module pn_trn #(
   output wire [SLOTS-1:0] pn_trn_cmt_fire_t0;
 
   // RING DATA
+  input wire [SLOTS-1:0] pn_trk_live_q;
   input wire [SLOTS*LOG2N-1:0] pn_trk_cmt_row_t1;
   input wire [SLOTS*SUM_W-1:0] pn_trk_cmt_y_t1;
   input wire [SLOTS-1:0] pn_trk_cmt_dir_t1;
@@ -84,7 +86,7 @@ module pn_trn #(
   input wire [BANKS*UQ-1:0] pn_wgt_wait_q;
 
   // EVENTS
-  output wire [UQ_W:0] pn_trn_uq_level;
+  output wire [UQ_W:0] pn_trn_uq_level_next;
   output wire [SLOTS-1:0] pn_trn_ev_cmt;
   output wire [SLOTS-1:0] pn_trn_ev_misp;
   output wire pn_trn_ev_stall;
@@ -101,8 +103,9 @@ module pn_trn #(
   // Ready is gated by the sweep register, like request ready, so both rise in
   // the same cycle.
   assign pn_cmt_ready = pn_trn_ready_q & ~pn_wgt_sweep;
-  assign pn_trn_cmt_fire_t0[0] = pn_cmt_valid[0] & pn_cmt_ready;
-  assign pn_trn_cmt_fire_t0[1] = pn_cmt_valid[1] & pn_cmt_valid[0] & pn_cmt_ready;
+  assign pn_trn_cmt_fire_t0[0] = pn_cmt_valid[0] & pn_cmt_ready & pn_trk_live_q[0];
+  assign pn_trn_cmt_fire_t0[1] = pn_cmt_valid[1] & pn_cmt_valid[0] & pn_cmt_ready &
+                                 pn_trk_live_q[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -397,7 +400,6 @@ module pn_trn #(
 
   // Freeing looks at registered take pointers and wait bits only, so an entry
   // is freed the cycle after its last op took effect.
-  wire [UQP_W-1:0] pn_trn_level_q = pn_trn_wr_q - pn_trn_free_q;
   wire pn_trn_free_first_q = (&pn_trn_past_first_q) & ~pn_trn_waiting_q[pn_trn_free_q[UQ_W-1:0]];
   wire pn_trn_free_second_q = pn_trn_free_first_q & (&pn_trn_past_second_q) &
                               ~pn_trn_waiting_q[pn_trn_free1_q[UQ_W-1:0]];
@@ -415,7 +417,8 @@ module pn_trn #(
     end
   end
 
-  assign pn_trn_uq_level = pn_trn_level_q;
+  // STATUS reads the level of the next cycle, which is its access cycle.
+  assign pn_trn_uq_level_next = pn_trn_wr_next - pn_trn_free_next;
 
   // CREDITS
   // Ready for the next cycle needs room for its two commits and for the

@@ -13,6 +13,7 @@ module pn_wgt #(
     pn_req_row_p0,
     pn_wgt_w_p1,
     pn_wgt_sweep,
+    pn_wgt_sweep_next,
     pn_trn_op_valid_q,
     pn_trn_op_row_q,
     pn_trn_op_inc_q,
@@ -39,6 +40,7 @@ module pn_wgt #(
   input wire [SLOTS*LOG2N-1:0] pn_req_row_p0;
   output wire [SLOTS*ROWW_W-1:0] pn_wgt_w_p1;
   output wire pn_wgt_sweep;
+  output wire pn_wgt_sweep_next;
 
   // OP STAGES
   input wire [SLOTS*BANKS-1:0] pn_trn_op_valid_q;
@@ -69,6 +71,7 @@ module pn_wgt #(
   end
 
   assign pn_wgt_sweep = pn_wgt_sweep_q;
+  assign pn_wgt_sweep_next = pn_wgt_sweep_q & ~(&pn_wgt_sweep_row_q);
 
   // BANKS
   genvar j;

@@ -22,7 +22,7 @@ module pn_trn_chk #(
     pn_trn_op_entry_q,
     pn_wgt_op_take,
     pn_wgt_wait_q,
-    pn_trn_uq_level
+    pn_trn_uq_level_next
 );
 
   `include "pn_params.vh"
@@ -45,7 +45,7 @@ module pn_trn_chk #(
   input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   input logic [2*BANKS-1:0] pn_wgt_op_take;
   input logic [BANKS*UQ-1:0] pn_wgt_wait_q;
-  input logic [UQ_W:0] pn_trn_uq_level;
+  input logic [UQ_W:0] pn_trn_uq_level_next;
 
   // COMMIT PORT
   a_slot_order :
@@ -77,7 +77,11 @@ module pn_trn_chk #(
       pn_trn_cmt_fire_t0[1] |-> tag_1 == next_tag + TAG_W'(1));
 
   // CREDITS
-  wire [UQ_W+2:0] level = {2'b00, pn_trn_uq_level};
+  wire [UQ_W:0] queue_level = pn_trn_wr_q - pn_trn_free_q;
+  wire [UQ_W+2:0] level = {2'b00, queue_level};
+
+  a_level_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> queue_level == $past(pn_trn_uq_level_next));
   wire [UQ_W+2:0] in_flight = (UQ_W + 3)'(pn_trn_valid_t1[0]) + (UQ_W + 3)'(pn_trn_valid_t1[1]) +
       (UQ_W + 3)'(pn_trn_cmt_fire_t0[0]) + (UQ_W + 3)'(pn_trn_cmt_fire_t0[1]);
   wire [UQ_W+2:0] pushes = (UQ_W + 3)'(pn_trn_push_first_t1) + (UQ_W + 3)'(pn_trn_push_second_t1);
@@ -138,7 +142,7 @@ module pn_trn_chk #(
           pn_trn_op_entry_q[(2*j+1)*UQ_W+:UQ_W] == pn_trn_op_entry_q[(2*j)*UQ_W+:UQ_W] + UQ_W'(1));
 
       a_take_window :
-      assert property (@(posedge clk) disable iff (!rst_n) past <= pn_trn_uq_level);
+      assert property (@(posedge clk) disable iff (!rst_n) past <= queue_level);
 
       a_stage_pushed :
       assert property (@(posedge clk) disable iff (!rst_n) held <= pending);
@@ -192,5 +196,5 @@ bind pn_trn pn_trn_chk #(
     .pn_trn_op_entry_q    (pn_trn_op_entry_q),
     .pn_wgt_op_take       (pn_wgt_op_take),
     .pn_wgt_wait_q        (pn_wgt_wait_q),
-    .pn_trn_uq_level      (pn_trn_uq_level)
+    .pn_trn_uq_level_next (pn_trn_uq_level_next)
 );
