@@ -181,10 +181,10 @@ cycle, the live branches plus two for a block accepted in that cycle plus two
 more exceed RING. A block counts as two branches until it is allocated,
 whatever its valid slots. Ring room therefore never holds ready low when every
 branch commits at most RING/2 - 1 cycles (31) after its block is accepted,
-whatever the blocks hold. At longer commit latencies ready falls in any cycle
-that follows an acceptance with more than RING - 4 branches live. That happens
-where two-branch blocks cluster, and where retire stalls lengthen the latency
-because training fills the update queue.
+whatever the blocks hold. At longer commit latencies ready is low in a cycle
+that follows an acceptance when more than RING - 4 branches are live at its
+start. That happens where two-branch blocks cluster, and where retire stalls
+lengthen the latency because training fills the update queue.
 
 The row of a slot is the XOR of the 10-bit fields of its PC::
 
@@ -215,16 +215,17 @@ A commit slot takes effect only when a tag is live for it: slot 0 when at least
 one tag is live and slot 1 when at least two are, counted at the start of the
 cycle. A commit slot that transfers without a live tag is ignored. It trains
 nothing, leaves R, G and path alone and is not counted in NCMT or NMISP. This
-covers a commit that the core holds across a reset of the block.
+covers a commit that the core holds across a reset of the block, whose cycles
+in the clear sweep count as retire stall cycles because ready is low.
 
 The update queue has UQ entries. A commit that trains pushes one update of
 H + 1 ops (one per bank) into the queue, in commit order, and the n-th update
 pushed since reset occupies entry n mod UQ. An update is pushed at the end of
 the T1 cycle of its commit (the cycle after the commit is accepted). Entries
 are freed in queue order, at most two a cycle. An entry is freed in the first
-cycle after the report of its last op (Training visibility) in which its older
-entry is freed too, in that cycle or before, and in which it is at most the
-second entry freed. STATUS.UQ_LEVEL in cycle x counts the updates pushed in
+cycle after the report of its last op (Training visibility) in which the
+update pushed just before it, if any, is freed too, in that cycle or before,
+and in which it is at most the second entry freed. STATUS.UQ_LEVEL in cycle x counts the updates pushed in
 cycles up to x - 1 and not freed in cycles up to x - 1. ``pn_cmt_ready`` is
 low whenever accepting two more commits could overflow the queue, so no
 update is dropped. A cycle with ``pn_cmt_valid[0]`` high and ``pn_cmt_ready``
@@ -249,8 +250,8 @@ others:
 An op is reported no earlier than the cycle after the T1 cycle of its commit.
 Every op of an update is reported before the update UQ places later is
 pushed, so a block accepted after the T1 cycle of that later update sees it.
-A request that falls between the T1 cycle of an op's commit and that bound
-can see either value, and the report decides which. The scoreboard checks
+A block accepted from two cycles after the T1 cycle of an op's commit up to
+that bound can see either value, and the report decides which. The scoreboard checks
 every y by applying each op to the model in the cycle the report names.
 
 Registers
@@ -272,8 +273,8 @@ offset    name    access  reset       contents
 0x008     STATUS  RO      0x00000001  clear sweep and update queue state
 0x00C     CONFIG  RO      0x04060A1F  parameters of the configuration
 0x010     NPRED   WC      0x00000000  slots answered
-0x014     NCMT    WC      0x00000000  commits accepted
-0x018     NMISP   WC      0x00000000  commits accepted whose outcome differs from d
+0x014     NCMT    WC      0x00000000  commits that take effect
+0x018     NMISP   WC      0x00000000  commits that take effect with o != d
 0x01C     NSTALL  WC      0x00000000  retire stall cycles
 ========  ======  ======  ==========  ============================================
 
@@ -294,8 +295,8 @@ CONFIG    15:8    LOG2N       RO      10       parameter LOG2N
 CONFIG    23:16   RING_W      RO      6        parameter RING_W
 CONFIG    31:24   UQ_W        RO      4        parameter UQ_W
 NPRED     31:0    COUNT       WC      0        sum of the ``pn_rsp_slot_valid_p2`` bits
-NCMT      31:0    COUNT       WC      0        commits accepted
-NMISP     31:0    COUNT       WC      0        commits accepted with o != d
+NCMT      31:0    COUNT       WC      0        commits that take effect
+NMISP     31:0    COUNT       WC      0        commits that take effect, o != d
 NSTALL    31:0    COUNT       WC      0        retire stall cycles
 ========  ======  ==========  ======  =======  ===============================================
 
@@ -392,7 +393,8 @@ cycle in which STATUS.SWEEP_BUSY reads 0. After reset SR, SG, R, G and path
 are zero, the ring and update queue are empty, and the registers hold their
 reset values. Resolutions, squash-afters, commits and flushes presented during
 reset or the sweep are ignored, because no tag is live then. A commit
-presented while no tag is live is ignored and not counted (Commit). Blocks
+presented while no tag is live is ignored and not counted in NCMT or NMISP
+(Commit). Blocks
 accepted before a reset are not answered. The core must drop resolutions,
 squash-afters and commits of branches allocated before a reset before the
 first branch after the reset is allocated, because that branch takes tag 0
@@ -435,11 +437,16 @@ The cases below break the protocol of the core. The hardware ignores a
 resolution or squash-after whose tag is not live and a commit slot with no live
 tag, and its behaviour in the other cases is undefined. Bound assertions in the testbench flag each of them.
 
-* A resolution or squash-after of a tag that is not live.
+* A resolution or squash-after of a tag that is not live, other than one of a
+  branch allocated before a reset presented before the first branch after the
+  reset is allocated.
 * A second resolution of one branch, or a resolution after its commit.
 * A commit whose tag is not the oldest live (slot 0) or the next (slot 1)
   while a tag is live for its slot, or a commit with slot 1 valid and slot 0
   not.
+* A commit of a branch younger than the winner of a redirect of the same
+  cycle, or of a branch squashed by a redirect or a flush in an earlier
+  cycle.
 * A resolution, squash-after or commit of a branch allocated before a reset,
   presented once the first branch after the reset is allocated.
 * A request that breaks the slot rules.
