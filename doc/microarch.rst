@@ -101,8 +101,8 @@ signal                     width         to      meaning
 pn_wgt_w_p1                2*ROWW_W      sum,    weights of banks 0..H for slot 1, slot 0,
                                          trk     as the request sees them
 pn_wgt_sweep               1             req,    clear sweep in progress
-                                         trn,
-                                         csr
+                                         trn
+pn_wgt_sweep_next          1             csr     clear sweep in progress in the next cycle
 pn_wgt_op_take             2*BANKS       trn     lane j takes op k of its op stage this
                                                  cycle (bit 2j+k), and takes op 1 only
                                                  with op 0
@@ -144,6 +144,8 @@ signal                     width     to      meaning
 pn_trk_tag_p1              2*TAG_W   req     tags of slot 1, slot 0 of the block in P1
 pn_trk_room_q              1         req     registered, the ring holds two more
                                              branches beyond those accepted
+pn_trk_live_q              2         trn     registered, at least one (bit 0) and at
+                                             least two (bit 1) branches live
 pn_trk_head_q              PTR_W     rcv     oldest live branch
 pn_trk_occ_q               PTR_W     rcv     live branches, 0 to RING
 pn_trk_dir_q               RING      rcv     predicted direction of each entry
@@ -184,7 +186,7 @@ Training (``pn_trn``):
 =========================  ============  ======  ==========================================
 signal                     width         to      meaning
 =========================  ============  ======  ==========================================
-pn_trn_cmt_fire_t0         2             trk     commit slots accepted this cycle
+pn_trn_cmt_fire_t0         2             trk     commit slots that take effect this cycle
 pn_trn_r_next              SR_W          sum     R after the T1 commits of this cycle
 pn_trn_g_next              H             sum     G after the T1 commits of this cycle
 pn_trn_r_q                 SR_W          (obs)   R register
@@ -195,14 +197,30 @@ pn_trn_op_row_q            2*BANKS*      wgt     row of op k of lane j
                            LOG2N
 pn_trn_op_inc_q            2*BANKS       wgt     1 for +1, 0 for -1
 pn_trn_op_entry_q          2*BANKS*UQ_W  wgt     queue entry of op k of lane j
-pn_trn_uq_level            UQ_W+1        csr     entries in use
-pn_trn_ev_cmt              2             csr     commits accepted this cycle (count)
+pn_trn_uq_level_next       UQ_W+1        csr     entries in use in the next cycle
+pn_trn_ev_cmt              2             csr     commits that take effect (count)
 pn_trn_ev_misp             2             csr     mispredicted commits in T1 (count)
 pn_trn_ev_stall            1             csr     retire stall this cycle
 =========================  ============  ======  ==========================================
 
 The register unit drives ``pn_csr_enable`` to sum and trn and
 ``pn_csr_theta`` (THETA_W bits) to trn.
+
+Commit slot s takes effect only when ``pn_trk_live_q[s]`` is set, so a commit
+slot without a live tag, such as a commit the core held across a reset, moves
+no pointer, pushes no update and is not counted. The flags give the occupancy at
+the start of the cycle, as the interface specification counts it. They are
+registered from the next occupancy, so the fire is one AND of the commit valid,
+the ready register and a flag, and no occupancy compare sits on the path from
+the commit port into the head pointer, the RAM read enables and the T1
+registers.
+
+APB read data is loaded at the end of the setup phase, and a register must read
+its value of the access cycle. The counters are therefore read from their next
+values, and STATUS is formed from ``pn_wgt_sweep_next`` and
+``pn_trn_uq_level_next``. The first is the sweep flag, already low in the
+cycle in which the sweep writes its last row, and the second is the write
+pointer minus the free pointer after the pushes and frees of the cycle.
 
 Take-effect report
 ------------------
@@ -360,9 +378,9 @@ lanes.
 
 We chose LANE_W = 3 (eight entries a lane) from ``make lane_sweep``. Every
 size from two entries up keeps retire stalls under 1% on the program and
-threshold traces, but eight entries are the fewest that keep the throughput
-trace free of refused request cycles. No size
-meets the training-load targets ("Workloads and measured targets", sections
+threshold traces, but eight entries are the fewest that keep the evenly spread
+throughput trace free of refused request cycles. No size meets the
+training-load targets ("Workloads and measured targets", sections
 Measured results and Lane size sweep).
 
 Ring
@@ -392,17 +410,19 @@ the estimate in ``build/synth/estimate.rpt``, with their slack to the plain
 ==  =========================================  ====================================  ======
 #   from                                       to                                    slack
 ==  =========================================  ====================================  ======
-1   ``pn_res_tag[8]``                          ``pn_req_ready_p0`` (port)            281 ps
-2   ``pn_res_tag[3]``                          lane 19 ``pn_wgt_cover_valid_q[1]``   317 ps
-3   ``pn_res_tag[3]``                          lane 17 ``pn_wgt_cover_valid_q[2]``   317 ps
-4   ``pn_res_tag[3]``                          lane 19 ``pn_wgt_cover_valid_q[3]``   320 ps
-5   ``pn_res_tag[3]``                          lane 4 ``pn_wgt_cover_valid_q[1]``    321 ps
+1   ``pn_res_tag[7]``                          lane 25 ``pn_wgt_cover_valid_q[2]``   279 ps
+2   ``pn_res_tag[7]``                          ``pn_req_ready_p0`` (port)            285 ps
+3   ``pn_res_tag[7]``                          lane 11 ``pn_wgt_cover_valid_q[1]``   288 ps
+4   ``pn_res_tag[7]``                          lane 11 ``pn_wgt_cover_valid_q[2]``   289 ps
+5   ``pn_req_addr_p0[30]``                     lane 19 ``pn_wgt_cover_valid_q[3]``   296 ps
 ==  =========================================  ====================================  ======
 
-Path 1 is the redirect term of request ready. Paths 2 to 5 run from a
+Path 2 is the redirect term of request ready. Paths 1, 3 and 4 run from a
 resolution through the winner select, the redirect term of ready and the
-request fire into the cover register of a lane. The worst path that starts at
-a register ends at the register read data (``pn_wgt_sweep_q`` to
-``pn_csr_prdata_q``, 346 ps). The op path of the lanes starts at the op stage
+request fire into the cover register of a lane, and path 5 runs from the
+request address through the row hash into the same register. The worst paths that start at a register
+end at the live flags of the ring (``pn_rcv_restore_p1`` to
+``pn_trk_live_q[0]``, 305 ps) and at the register read data
+(``pn_wgt_sweep_q`` to ``pn_csr_prdata_q``, 305 ps). The op path of the lanes starts at the op stage
 registers of ``pn_trn`` and is not among the worst paths that the estimate
 reports.

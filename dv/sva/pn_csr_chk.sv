@@ -4,16 +4,18 @@ module pn_csr_chk #(
     parameter integer RING_W = 6,
     parameter integer UQ_W   = 4
 ) (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        pn_apb_psel,
-    input logic        pn_apb_penable,
-    input logic        pn_apb_pwrite,
-    input logic [11:0] pn_apb_paddr,
-    input logic [31:0] pn_apb_pwdata,
-    input logic [31:0] pn_apb_prdata,
-    input logic        pn_apb_pready,
-    input logic        pn_apb_pslverr
+    input logic          clk,
+    input logic          rst_n,
+    input logic          pn_apb_psel,
+    input logic          pn_apb_penable,
+    input logic          pn_apb_pwrite,
+    input logic [  11:0] pn_apb_paddr,
+    input logic [  31:0] pn_apb_pwdata,
+    input logic [  31:0] pn_apb_prdata,
+    input logic          pn_apb_pready,
+    input logic          pn_apb_pslverr,
+    input logic          pn_wgt_sweep_next,
+    input logic [UQ_W:0] pn_trn_uq_level_next
 );
 
   // MASTER SIDE
@@ -62,6 +64,18 @@ module pn_csr_chk #(
       {pn_apb_prdata, pn_apb_pready, pn_apb_pslverr}
   ));
 
+  // STATUS
+  // The response is loaded in the cycle before the access cycle, from the
+  // values its sources will hold in the access cycle.
+  wire [31:0] status_next = {{(23 - UQ_W) {1'b0}}, pn_trn_uq_level_next, 7'b0, pn_wgt_sweep_next};
+
+  a_status_read :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      pn_apb_psel && pn_apb_penable && pn_apb_pready && !pn_apb_pwrite && pn_apb_paddr == 12'h008
+      |-> pn_apb_prdata == $past(
+      status_next
+  ));
+
   c_read_error :
   cover property (@(posedge clk) pn_apb_psel && pn_apb_penable && !pn_apb_pwrite && pn_apb_pslverr);
   c_back_to_back :
@@ -84,5 +98,7 @@ bind pn_csr pn_csr_chk #(
     .pn_apb_pwdata(pn_apb_pwdata),
     .pn_apb_prdata(pn_apb_prdata),
     .pn_apb_pready(pn_apb_pready),
-    .pn_apb_pslverr(pn_apb_pslverr)
+    .pn_apb_pslverr(pn_apb_pslverr),
+    .pn_wgt_sweep_next(pn_wgt_sweep_next),
+    .pn_trn_uq_level_next(pn_trn_uq_level_next)
 );

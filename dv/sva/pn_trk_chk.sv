@@ -23,6 +23,7 @@ module pn_trk_chk #(
     pn_rcv_flush,
     pn_trk_tag_p1,
     pn_trk_room_q,
+    pn_trk_live_q,
     pn_trk_head_q,
     pn_trk_occ_q,
     pn_trk_dir_q,
@@ -57,6 +58,7 @@ module pn_trk_chk #(
   input logic pn_rcv_flush;
   input logic [2*TAG_W-1:0] pn_trk_tag_p1;
   input logic pn_trk_room_q;
+  input logic [1:0] pn_trk_live_q;
   input logic [PTR_W-1:0] pn_trk_head_q;
   input logic [PTR_W-1:0] pn_trk_occ_q;
   input logic [RING-1:0] pn_trk_dir_q;
@@ -154,7 +156,8 @@ module pn_trk_chk #(
 
   a_reset_empty :
   assert property (@(posedge clk)
-      !rst_n ##1 !rst_n |-> pn_trk_occ_q == '0 && pn_trk_head_q == '0 && pn_trk_tail_q == '0 && !pn_trk_room_q);
+      !rst_n ##1 !rst_n |-> pn_trk_occ_q == '0 && pn_trk_head_q == '0 && pn_trk_tail_q == '0 && !pn_trk_room_q &&
+      pn_trk_live_q == '0);
 
   a_head_advance :
   assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pn_trk_head_q == PTR_W'($past(
@@ -213,6 +216,15 @@ module pn_trk_chk #(
 
   a_commit_live :
   assert property (@(posedge clk) disable iff (!rst_n) commits <= pn_trk_occ_q);
+
+  // LIVE FLAGS
+  a_live_flags :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pn_trk_live_q == {pn_trk_occ_q >= PTR_W'(2), pn_trk_occ_q != '0});
+
+  a_commit_needs_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (pn_trn_cmt_fire_t0 & ~pn_trk_live_q) == 2'b00);
 
   a_commit_survives_redirect :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -326,6 +338,7 @@ bind pn_trk pn_trk_chk #(
     .pn_rcv_flush        (pn_rcv_flush),
     .pn_trk_tag_p1       (pn_trk_tag_p1),
     .pn_trk_room_q       (pn_trk_room_q),
+    .pn_trk_live_q       (pn_trk_live_q),
     .pn_trk_head_q       (pn_trk_head_q),
     .pn_trk_occ_q        (pn_trk_occ_q),
     .pn_trk_dir_q        (pn_trk_dir_q),

@@ -11,6 +11,7 @@ module pn_trn_chk #(
     pn_cmt_tag,
     pn_wgt_sweep,
     pn_trn_cmt_fire_t0,
+    pn_trk_live_q,
     pn_trn_valid_t1,
     pn_trn_push_first_t1,
     pn_trn_push_second_t1,
@@ -34,6 +35,7 @@ module pn_trn_chk #(
   input logic [2*TAG_W-1:0] pn_cmt_tag;
   input logic pn_wgt_sweep;
   input logic [1:0] pn_trn_cmt_fire_t0;
+  input logic [1:0] pn_trk_live_q;
   input logic [1:0] pn_trn_valid_t1;
   input logic pn_trn_push_first_t1;
   input logic pn_trn_push_second_t1;
@@ -54,9 +56,14 @@ module pn_trn_chk #(
   a_ready_sweep :
   assert property (@(posedge clk) disable iff (!rst_n) pn_wgt_sweep |-> !pn_cmt_ready);
 
+  // A slot without a live tag transfers and is dropped.
   a_fire :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pn_trn_cmt_fire_t0 == ({pn_cmt_valid[1] & pn_cmt_valid[0], pn_cmt_valid[0]} & {2{pn_cmt_ready}}));
+      pn_trn_cmt_fire_t0 == ({pn_cmt_valid[1] & pn_cmt_valid[0], pn_cmt_valid[0]} & {2{pn_cmt_ready}} &
+      pn_trk_live_q));
+
+  a_live_order :
+  assert property (@(posedge clk) disable iff (!rst_n) pn_trk_live_q[1] |-> pn_trk_live_q[0]);
 
   // Committed tags are consecutive, because squashed tags are reused at once.
   logic [TAG_W-1:0] next_tag;
@@ -185,6 +192,7 @@ bind pn_trn pn_trn_chk #(
     .pn_cmt_tag           (pn_cmt_tag),
     .pn_wgt_sweep         (pn_wgt_sweep),
     .pn_trn_cmt_fire_t0   (pn_trn_cmt_fire_t0),
+    .pn_trk_live_q        (pn_trk_live_q),
     .pn_trn_valid_t1      (pn_trn_valid_t1),
     .pn_trn_push_first_t1 (pn_trn_push_first_t1),
     .pn_trn_push_second_t1(pn_trn_push_second_t1),

@@ -57,6 +57,7 @@ module pn_wgt_chk #(
     rst_n,
     pn_req_rvalid_p0,
     pn_wgt_sweep,
+    pn_wgt_sweep_next,
     pn_trn_op_valid_q,
     pn_trn_op_row_q,
     pn_trn_op_entry_q,
@@ -81,6 +82,7 @@ module pn_wgt_chk #(
   input logic rst_n;
   input logic [1:0] pn_req_rvalid_p0;
   input logic pn_wgt_sweep;
+  input logic pn_wgt_sweep_next;
   input logic [2*BANKS-1:0] pn_trn_op_valid_q;
   input logic [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
   input logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
@@ -105,6 +107,11 @@ module pn_wgt_chk #(
   a_sweep_full :
   assert property (@(posedge clk) disable iff (!rst_n)
       !pn_wgt_sweep |-> sweep_cycles == (SUBROW_W + 1)'(SUBROWS));
+
+  a_sweep_next :
+  assert property (@(posedge clk) disable iff (!rst_n) 1'b1 |=> pn_wgt_sweep == $past(
+      pn_wgt_sweep_next
+  ));
 
   a_sweep_once :
   assert property (@(posedge clk) disable iff (!rst_n) !pn_wgt_sweep |=> !pn_wgt_sweep);
@@ -253,6 +260,7 @@ bind pn_wgt pn_wgt_chk #(
     .rst_n            (rst_n),
     .pn_req_rvalid_p0 (pn_req_rvalid_p0),
     .pn_wgt_sweep     (pn_wgt_sweep),
+    .pn_wgt_sweep_next(pn_wgt_sweep_next),
     .pn_trn_op_valid_q(pn_trn_op_valid_q),
     .pn_trn_op_row_q  (pn_trn_op_row_q),
     .pn_trn_op_entry_q(pn_trn_op_entry_q),

@@ -12,8 +12,8 @@ module pn_csr_formal #(
     input wire pn_apb_pwrite,
     input wire [11:0] pn_apb_paddr,
     input wire [31:0] pn_apb_pwdata,
-    input wire pn_wgt_sweep,
-    input wire [UQ_W:0] pn_trn_uq_level,
+    input wire pn_wgt_sweep_next,
+    input wire [UQ_W:0] pn_trn_uq_level_next,
     input wire [1:0] pn_rsp_slot_valid_p2,
     input wire [1:0] pn_trn_ev_cmt,
     input wire [1:0] pn_trn_ev_misp,
@@ -44,8 +44,8 @@ module pn_csr_formal #(
       .pn_apb_pslverr(pn_apb_pslverr),
       .pn_csr_enable(pn_csr_enable),
       .pn_csr_theta(pn_csr_theta),
-      .pn_wgt_sweep(pn_wgt_sweep),
-      .pn_trn_uq_level(pn_trn_uq_level),
+      .pn_wgt_sweep_next(pn_wgt_sweep_next),
+      .pn_trn_uq_level_next(pn_trn_uq_level_next),
       .pn_rsp_slot_valid_p2(pn_rsp_slot_valid_p2),
       .pn_trn_ev_cmt(pn_trn_ev_cmt),
       .pn_trn_ev_misp(pn_trn_ev_misp),
@@ -90,6 +90,23 @@ module pn_csr_formal #(
     assume (pn_trn_ev_misp <= 2'd2);
     if (!rst_n) assume (pn_rsp_slot_valid_p2 == 2'b00 && pn_trn_ev_cmt == 2'd0 && pn_trn_ev_misp == 2'd0
                         && !pn_trn_ev_stall);
+  end
+
+  // STATUS
+  // A read returns the STATUS sources as they stood one cycle before its
+  // access cycle. Setup phases start out of reset here, so that cycle is
+  // always out of reset.
+  wire [31:0] status_next = {{(23 - UQ_W) {1'b0}}, pn_trn_uq_level_next, 7'b0, pn_wgt_sweep_next};
+  reg  [31:0] status_q;
+
+  always @(posedge clk) status_q <= status_next;
+
+  always @(*) begin
+    if (rst_n && done && !pn_apb_pwrite && pn_apb_paddr == 12'h008) begin
+      assert (pn_apb_prdata == status_q);
+      assert (!pn_apb_pslverr);
+    end
+    if (rst_n) cover (done && !pn_apb_pwrite && pn_apb_paddr == 12'h008 && status_q[0]);
   end
 
   // COUNTERS

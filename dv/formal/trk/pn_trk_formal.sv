@@ -30,6 +30,7 @@ module pn_trk_formal #(
 
   wire [2*TAG_W-1:0] pn_trk_tag_p1;
   wire pn_trk_room_q;
+  wire [1:0] pn_trk_live_q;
   wire [PTR_W-1:0] pn_trk_head_q;
   wire [PTR_W-1:0] pn_trk_occ_q;
   wire [RING-1:0] pn_trk_dir_q;
@@ -69,6 +70,7 @@ module pn_trk_formal #(
       .pn_rcv_flush(pn_rcv_flush),
       .pn_trk_tag_p1(pn_trk_tag_p1),
       .pn_trk_room_q(pn_trk_room_q),
+      .pn_trk_live_q(pn_trk_live_q),
       .pn_trk_head_q(pn_trk_head_q),
       .pn_trk_occ_q(pn_trk_occ_q),
       .pn_trk_dir_q(pn_trk_dir_q),
@@ -207,6 +209,7 @@ module pn_trk_formal #(
       assert (live_model <= RING);
       assert (pn_trk_occ_q == live_model);
       assert (pn_trk_head_q == head_model);
+      assert (pn_trk_live_q == {live_model >= 2, live_model != 0});
       if (alloc[0]) begin
         assert (pn_trk_tag_p1[0+:TAG_W] == tail_model[TAG_W-1:0]);
         assert (live_model + allocs <= RING);

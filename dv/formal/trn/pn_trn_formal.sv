@@ -18,7 +18,8 @@ module pn_trn_formal #(
     input wire [2*(H+1)-1:0] pn_wgt_op_take,
     input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_wait_q,
     input wire [2*(H+1)-1:0] lane_now,
-    input wire [(H+1)*(1<<UQ_W)-1:0] lane_arrive
+    input wire [(H+1)*(1<<UQ_W)-1:0] lane_arrive,
+    input wire [RING_W:0] ring_occupancy
 );
 
   localparam integer BANKS = H + 1;
@@ -33,7 +34,7 @@ module pn_trn_formal #(
   wire [2*BANKS*LOG2N-1:0] pn_trn_op_row_q;
   wire [2*BANKS-1:0] pn_trn_op_inc_q;
   wire [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
-  wire [UQ_W:0] pn_trn_uq_level;
+  wire [UQ_W:0] pn_trn_uq_level_next;
   wire [1:0] pn_trn_ev_cmt;
   wire [1:0] pn_trn_ev_misp;
   wire pn_trn_ev_stall;
@@ -46,6 +47,24 @@ module pn_trn_formal #(
   reg started = 1'b0;
   wire rst_n = started;
   always @(posedge clk) started <= 1'b1;
+
+  // RING OCCUPANCY
+  // Blocks allocate at most two tags a cycle and recoveries only squash, so
+  // the next occupancy is any value up to two above what the commits leave.
+  localparam integer RING = 1 << RING_W;
+  reg [RING_W:0] occupancy_q;
+  wire [1:0] pn_trk_live_q = {occupancy_q >= 2, occupancy_q != 0};
+  wire [RING_W:0] retired = pn_trn_cmt_fire_t0[0] + pn_trn_cmt_fire_t0[1];
+
+  always @(*) begin
+    assume (ring_occupancy <= RING);
+    assume (ring_occupancy <= occupancy_q - retired + 2);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) occupancy_q <= {(RING_W + 1) {1'b0}};
+    else occupancy_q <= ring_occupancy;
+  end
 
   pn_trn #(
       .H(H),
@@ -63,6 +82,7 @@ module pn_trn_formal #(
       .pn_csr_enable(pn_csr_enable),
       .pn_csr_theta(pn_csr_theta),
       .pn_trn_cmt_fire_t0(pn_trn_cmt_fire_t0),
+      .pn_trk_live_q(pn_trk_live_q),
       .pn_trk_cmt_row_t1(pn_trk_cmt_row_t1),
       .pn_trk_cmt_y_t1(pn_trk_cmt_y_t1),
       .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
@@ -77,7 +97,7 @@ module pn_trn_formal #(
       .pn_trn_op_entry_q(pn_trn_op_entry_q),
       .pn_wgt_op_take(pn_wgt_op_take),
       .pn_wgt_wait_q(pn_wgt_wait_q),
-      .pn_trn_uq_level(pn_trn_uq_level),
+      .pn_trn_uq_level_next(pn_trn_uq_level_next),
       .pn_trn_ev_cmt(pn_trn_ev_cmt),
       .pn_trn_ev_misp(pn_trn_ev_misp),
       .pn_trn_ev_stall(pn_trn_ev_stall)
@@ -128,7 +148,7 @@ module pn_trn_formal #(
       pushed <= {COUNT_W{1'b0}};
       visible <= {COUNT_W{1'b0}};
     end else begin
-      fire_t1  <= pn_cmt_valid & {2{pn_cmt_ready}};
+      fire_t1  <= pn_cmt_valid & {2{pn_cmt_ready}} & pn_trk_live_q;
       taken_t1 <= pn_cmt_taken;
       visible  <= pushed;
       pushed   <= pushed + trains[0] + trains[1];
@@ -262,16 +282,18 @@ module pn_trn_formal #(
   end
 
   // QUEUE BOUNDS
+  wire [COUNT_W-1:0] level_next = pushed + trains[0] + trains[1] - freed - complete_oldest -
+      complete_second;
   wire [COUNT_W-1:0] in_flight = fire_t1[0] + fire_t1[1] + pn_trn_cmt_fire_t0[0] +
       pn_trn_cmt_fire_t0[1];
 
   always @(*) begin
     if (rst_n) begin
-      assert (pn_trn_cmt_fire_t0 == (pn_cmt_valid & {2{pn_cmt_ready}}));
+      assert (pn_trn_cmt_fire_t0 == (pn_cmt_valid & {2{pn_cmt_ready}} & pn_trk_live_q));
       assert (pn_trn_ev_cmt == pn_trn_cmt_fire_t0[0] + pn_trn_cmt_fire_t0[1]);
       assert (level <= UQ);
       assert (level + in_flight <= UQ);
-      assert (pn_trn_uq_level == level[UQ_W:0]);
+      assert (pn_trn_uq_level_next == level_next[UQ_W:0]);
     end
   end
 
@@ -288,6 +310,8 @@ module pn_trn_formal #(
       cover ((&took_oldest) && (|defers_oldest));
       cover (complete_oldest && (&took_second) && (|defers_second));
       cover (complete_second && (wraps > 0));
+      cover (pn_cmt_valid[0] && pn_cmt_ready && !pn_trk_live_q[0]);
+      cover (pn_cmt_valid[1] && pn_cmt_ready && pn_trk_live_q == 2'b01);
     end
   end
 

@@ -16,7 +16,8 @@ module m16_miter #(
   input wire [1:0] pn_trk_cmt_dir_t1,
   input wire [2*H*8-1:0] pn_trk_cmt_pwgt_t1,
   input wire [2*(H+1)-1:0] pn_wgt_op_take,
-  input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_wait_q
+  input wire [(H+1)*(1<<UQ_W)-1:0] pn_wgt_wait_q,
+  input wire [RING_W:0] ring_occupancy
 );
 
   // RESET
@@ -24,8 +25,26 @@ module m16_miter #(
   wire rst_n = started;
   always @(posedge clk) started <= 1'b1;
 
-  wire kept_pn_cmt_ready;
+  // RING OCCUPANCY
+  // Blocks allocate at most two tags a cycle and recoveries only squash, so
+  // the next occupancy is any value up to two above what the commits leave.
+  localparam integer RING = 1 << RING_W;
+  reg [RING_W:0] occupancy_q;
+  wire [1:0] pn_trk_live_q = {occupancy_q >= 2, occupancy_q != 0};
   wire [1:0] kept_pn_trn_cmt_fire_t0;
+  wire [RING_W:0] retired = kept_pn_trn_cmt_fire_t0[0] + kept_pn_trn_cmt_fire_t0[1];
+
+  always @(*) begin
+    assume (ring_occupancy <= RING);
+    assume (ring_occupancy <= occupancy_q - retired + 2);
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) occupancy_q <= {(RING_W + 1) {1'b0}};
+    else occupancy_q <= ring_occupancy;
+  end
+
+  wire kept_pn_cmt_ready;
   wire [H*14-1:0] kept_pn_trn_r_next;
   wire [H-1:0] kept_pn_trn_g_next;
   wire [H*14-1:0] kept_pn_trn_r_q;
@@ -34,7 +53,7 @@ module m16_miter #(
   wire [2*(H+1)*LOG2N-1:0] kept_pn_trn_op_row_q;
   wire [2*(H+1)-1:0] kept_pn_trn_op_inc_q;
   wire [2*(H+1)*UQ_W-1:0] kept_pn_trn_op_entry_q;
-  wire [UQ_W:0] kept_pn_trn_uq_level;
+  wire [UQ_W:0] kept_pn_trn_uq_level_next;
   wire [1:0] kept_pn_trn_ev_cmt;
   wire [1:0] kept_pn_trn_ev_misp;
   wire kept_pn_trn_ev_stall;
@@ -49,7 +68,7 @@ module m16_miter #(
   wire [2*(H+1)*LOG2N-1:0] mutant_pn_trn_op_row_q;
   wire [2*(H+1)-1:0] mutant_pn_trn_op_inc_q;
   wire [2*(H+1)*UQ_W-1:0] mutant_pn_trn_op_entry_q;
-  wire [UQ_W:0] mutant_pn_trn_uq_level;
+  wire [UQ_W:0] mutant_pn_trn_uq_level_next;
   wire [1:0] mutant_pn_trn_ev_cmt;
   wire [1:0] mutant_pn_trn_ev_misp;
   wire mutant_pn_trn_ev_stall;
@@ -68,6 +87,7 @@ module m16_miter #(
       .pn_wgt_sweep(pn_wgt_sweep),
       .pn_csr_enable(pn_csr_enable),
       .pn_csr_theta(pn_csr_theta),
+      .pn_trk_live_q(pn_trk_live_q),
       .pn_trk_cmt_row_t1(pn_trk_cmt_row_t1),
       .pn_trk_cmt_y_t1(pn_trk_cmt_y_t1),
       .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
@@ -84,7 +104,7 @@ module m16_miter #(
       .pn_trn_op_row_q(kept_pn_trn_op_row_q),
       .pn_trn_op_inc_q(kept_pn_trn_op_inc_q),
       .pn_trn_op_entry_q(kept_pn_trn_op_entry_q),
-      .pn_trn_uq_level(kept_pn_trn_uq_level),
+      .pn_trn_uq_level_next(kept_pn_trn_uq_level_next),
       .pn_trn_ev_cmt(kept_pn_trn_ev_cmt),
       .pn_trn_ev_misp(kept_pn_trn_ev_misp),
       .pn_trn_ev_stall(kept_pn_trn_ev_stall)
@@ -104,6 +124,7 @@ module m16_miter #(
       .pn_wgt_sweep(pn_wgt_sweep),
       .pn_csr_enable(pn_csr_enable),
       .pn_csr_theta(pn_csr_theta),
+      .pn_trk_live_q(pn_trk_live_q),
       .pn_trk_cmt_row_t1(pn_trk_cmt_row_t1),
       .pn_trk_cmt_y_t1(pn_trk_cmt_y_t1),
       .pn_trk_cmt_dir_t1(pn_trk_cmt_dir_t1),
@@ -120,7 +141,7 @@ module m16_miter #(
       .pn_trn_op_row_q(mutant_pn_trn_op_row_q),
       .pn_trn_op_inc_q(mutant_pn_trn_op_inc_q),
       .pn_trn_op_entry_q(mutant_pn_trn_op_entry_q),
-      .pn_trn_uq_level(mutant_pn_trn_uq_level),
+      .pn_trn_uq_level_next(mutant_pn_trn_uq_level_next),
       .pn_trn_ev_cmt(mutant_pn_trn_ev_cmt),
       .pn_trn_ev_misp(mutant_pn_trn_ev_misp),
       .pn_trn_ev_stall(mutant_pn_trn_ev_stall)
@@ -139,7 +160,7 @@ module m16_miter #(
       assert (kept_pn_trn_op_row_q == mutant_pn_trn_op_row_q);
       assert (kept_pn_trn_op_inc_q == mutant_pn_trn_op_inc_q);
       assert (kept_pn_trn_op_entry_q == mutant_pn_trn_op_entry_q);
-      assert (kept_pn_trn_uq_level == mutant_pn_trn_uq_level);
+      assert (kept_pn_trn_uq_level_next == mutant_pn_trn_uq_level_next);
       assert (kept_pn_trn_ev_cmt == mutant_pn_trn_ev_cmt);
       assert (kept_pn_trn_ev_misp == mutant_pn_trn_ev_misp);
       assert (kept_pn_trn_ev_stall == mutant_pn_trn_ev_stall);

@@ -23,6 +23,7 @@ endinterface
 class pn_apb_driver;
   virtual pn_apb_if vif;
   int unsigned wait_limit = 8;
+  int unsigned last_waits;  // wait states of the last transfer
 
   function new(virtual pn_apb_if vif);
     this.vif = vif;
@@ -60,6 +61,7 @@ class pn_apb_driver;
     slverr = vif.cb.pslverr;
     @(negedge vif.clk);
     idle();
+    last_waits = waits;
   endtask
 endclass
 
@@ -143,8 +145,8 @@ module tb_pn_csr #(
 
   pn_apb_if apb (.clk(clk));
 
-  logic          sweep = 1'b1;
-  logic [UQ_W:0] uq_level = '0;
+  logic          sweep_next = 1'b1;
+  logic [UQ_W:0] level_next = '0;
   logic [   1:0] rsp_slot_valid = '0;
   logic [   1:0] ev_cmt = '0;
   logic [   1:0] ev_misp = '0;
@@ -176,8 +178,8 @@ module tb_pn_csr #(
       .pn_apb_pslverr(apb.pslverr),
       .pn_csr_enable(enable),
       .pn_csr_theta(theta),
-      .pn_wgt_sweep(sweep),
-      .pn_trn_uq_level(uq_level),
+      .pn_wgt_sweep_next(sweep_next),
+      .pn_trn_uq_level_next(level_next),
       .pn_rsp_slot_valid_p2(rsp_slot_valid),
       .pn_trn_ev_cmt(ev_cmt),
       .pn_trn_ev_misp(ev_misp),
@@ -191,6 +193,8 @@ module tb_pn_csr #(
   int unsigned cycle = 0;
   bit in_reset = 1'b1;  // raw reset or its two-edge release
   bit events_on = 1'b0;
+  bit status_on = 1'b0;
+  int unsigned status_moves = 0;  // STATUS reads whose source changed in the access cycle
 
   logic [11:0] bad_addresses[] = '{
       12'h001,
@@ -207,9 +211,9 @@ module tb_pn_csr #(
       12'hFFC
   };
 
-  // STATUS during last transfer
-  logic [31:0] status_setup;
-  logic [31:0] status_access;
+  // STATUS sources at the last two edges
+  logic [31:0] status_previous;
+  logic [31:0] status_current;
 
   task automatic check(bit ok, string what);
     checks++;
@@ -220,7 +224,7 @@ module tb_pn_csr #(
   endtask
 
   function automatic logic [31:0] status_word();
-    return 32'(uq_level) << 8 | 32'(sweep);
+    return 32'(level_next) << 8 | 32'(sweep_next);
   endfunction
 
   // MODEL STEP
@@ -231,6 +235,8 @@ module tb_pn_csr #(
     bit setup_edge, access_edge;
     cycle++;
     if (cycle > CYCLE_LIMIT) $fatal(1, "cycle watchdog after %0d cycles", CYCLE_LIMIT);
+    status_previous = status_current;
+    status_current = status_word();
     events[0] = rsp_slot_valid[0] + rsp_slot_valid[1];
     events[1] = ev_cmt;
     events[2] = ev_misp;
@@ -242,8 +248,6 @@ module tb_pn_csr #(
       check(enable === model.enable, $sformatf("enable %b, expected %b", enable, model.enable));
       check(theta === model.theta[12:0], $sformatf("theta %0d, expected %0d", theta, model.theta));
     end
-    if (setup_edge) status_setup = status_word();
-    if (access_edge) status_access = status_word();
     if (!in_reset) begin
       model.step(access_edge && apb.pwrite, apb.paddr, apb.pwdata, events, setup_edge);
     end
@@ -264,6 +268,14 @@ module tb_pn_csr #(
     end
   end
 
+  // STATUS SOURCE
+  always @(negedge clk) begin
+    if (status_on) begin
+      sweep_next <= $urandom_range(0, 3) == 0;
+      level_next <= (UQ_W + 1)'($urandom_range(0, 1 << UQ_W));
+    end
+  end
+
   // Checked transfer
   task automatic access (logic [11:0] addr, bit write, logic [31:0] wdata = $urandom());
     logic [31:0] rdata, expected, alternate;
@@ -280,8 +292,11 @@ module tb_pn_csr #(
         alternate = model.count_setup_before[(addr-12'h010)>>2];
         ok = rdata === expected || rdata === alternate;
       end else if (addr == 12'h008) begin
-        expected = status_setup;
-        ok = rdata === expected || rdata === status_access;
+        // Read data is the STATUS of the access cycle, which its sources give
+        // one cycle ahead, in the cycle that loads the response.
+        expected = status_previous;
+        ok = rdata === expected;
+        if (status_current !== status_previous) status_moves++;
       end else begin
         expected = model.read(addr, 32'h0);
         ok = rdata === expected;
@@ -306,6 +321,25 @@ module tb_pn_csr #(
     check(apb.pready === 1'b0, "pready high in the first cycle out of reset");
     @(negedge clk);
     in_reset = 1'b0;
+  endtask
+
+  // The setup phase of a STATUS read falls in the last cycle of reset, so its
+  // access phase gets one wait state.
+  task automatic reset_then_read(int unsigned cycles);
+    in_reset = 1'b1;
+    rst_in_n = 1'b0;
+    model.reset();
+    repeat (cycles) @(negedge clk);
+    rst_in_n = 1'b1;
+    @(negedge clk);
+    fork
+      access (12'h008, 0);
+    join_none
+    repeat (2) @(negedge clk);
+    in_reset = 1'b0;
+    wait fork;
+    check(drv.last_waits == 1, $sformatf("%0d wait states after reset, expected 1", drv.last_waits
+          ));
   endtask
 
   function automatic logic [11:0] random_address();
@@ -352,8 +386,8 @@ module tb_pn_csr #(
     access (12'h004, 1, 32'd73);
 
     // READ-ONLY REGISTERS
-    sweep = 1'b0;
-    uq_level = UQ_W'(3);
+    sweep_next = 1'b0;
+    level_next = UQ_W'(3);
     @(negedge clk);
     access (12'h008, 1, 32'hFFFF_FFFF);
     access (12'h008, 0);
@@ -394,11 +428,11 @@ module tb_pn_csr #(
     // RANDOM TRAFFIC
     repeat (2000) begin
       events_on = $urandom_range(0, 1);
-      sweep = $urandom_range(0, 7) == 0;
-      uq_level = (UQ_W + 1)'($urandom_range(0, 1 << UQ_W));
-      access (random_address(), $urandom_range(0, 1));
+      status_on = $urandom_range(0, 3) != 0;
+      access ($urandom_range(0, 3) == 0 ? 12'h008 : random_address(), $urandom_range(0, 1));
       repeat ($urandom_range(0, 2)) @(negedge clk);
     end
+    status_on = 1'b0;
 
     // RESET IN MID-TRANSFER
     repeat (4) begin
@@ -418,8 +452,15 @@ module tb_pn_csr #(
       access (12'h010, 0);
     end
 
+    // WAIT STATE AFTER RESET
+    status_on = 1'b1;
+    repeat (4) reset_then_read($urandom_range(1, 4));
+    status_on = 1'b0;
+    check(status_moves > 0, "STATUS never changed between the load and access cycles");
+
     events_on = 1'b0;
     repeat (4) @(negedge clk);
+    $display("STATUS reads with a change in the access cycle: %0d", status_moves);
     if (errors == 0 && checks > 0) $display("TEST PASSED: %0d checks", checks);
     else $display("TEST FAILED: %0d errors in %0d checks", errors, checks);
     $finish;

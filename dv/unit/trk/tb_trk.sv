@@ -47,6 +47,7 @@ module tb_trk;
   wire pn_rcv_flush_load_p1;
   wire [2*TAG_W-1:0] pn_trk_tag_p1;
   wire pn_trk_room_q;
+  wire [1:0] pn_trk_live_q;
   wire [PTR_W-1:0] pn_trk_head_q;
   wire [PTR_W-1:0] pn_trk_occ_q;
   wire [RING-1:0] pn_trk_dir_q;
@@ -108,6 +109,7 @@ module tb_trk;
       .pn_rcv_flush        (pn_rcv_flush),
       .pn_trk_tag_p1       (pn_trk_tag_p1),
       .pn_trk_room_q       (pn_trk_room_q),
+      .pn_trk_live_q       (pn_trk_live_q),
       .pn_trk_head_q       (pn_trk_head_q),
       .pn_trk_occ_q        (pn_trk_occ_q),
       .pn_trk_dir_q        (pn_trk_dir_q),
@@ -175,6 +177,9 @@ module tb_trk;
   int seen_resolve_commit = 0;
   int seen_winner_commit = 0;
   int seen_flush_over_redirect = 0;
+  int seen_one_live_after_redirect = 0;
+  int seen_live_after_flush = 0;
+  int seen_live_after_reset = 0;
 
   task automatic fail(input string what);
     errors++;
@@ -367,6 +372,10 @@ module tb_trk;
 
     // ring state
     expect_int("occupancy", int'(pn_trk_occ_q), live_q.size());
+    expect_bit("live flag 0", pn_trk_live_q[0], live_q.size() >= 1);
+    expect_bit("live flag 1", pn_trk_live_q[1], live_q.size() >= 2);
+    if (redirect_prev && live_q.size() == 1) seen_one_live_after_redirect++;
+    if (flush_prev && live_q.size() == 0 && commit_prev != 2'b00) seen_live_after_flush++;
     expect_int("head", int'(pn_trk_head_q), head_ptr);
     expect_bit("room register", pn_trk_room_q,
                live_q.size() + (pn_req_valid_p1 ? 2 : 0) + 2 <= RING);
@@ -528,6 +537,49 @@ module tb_trk;
     squash_after(branch, 1'b0);
   endtask
 
+  // Reset with branches live
+  task automatic reset_ring(input int cycles);
+    int budget = 4 * RING;
+    while (live_q.size() < 3 && budget > 0) begin
+      step();
+      budget--;
+    end
+    if (live_q.size() < 3) fail("ring did not reach three branches before reset");
+    @(negedge clk);
+    cycle++;
+    rst_n = 1'b0;
+    pn_req_fire_p0 = 1'b0;
+    pn_req_valid_p1 = 1'b0;
+    pn_sum_live_p1 = 2'b00;
+    pn_trn_cmt_fire_t0 = 2'b00;
+    pn_res_valid = 2'b00;
+    pn_sqa_valid = 1'b0;
+    pn_flush = 1'b0;
+    #1;
+    expect_int("occupancy in reset", int'(pn_trk_occ_q), 0);
+    expect_bit("live flags in reset", pn_trk_live_q == 2'b00, 1'b1);
+    repeat (cycles) @(negedge clk);
+    cycle += cycles;
+    expect_bit("live flags in reset", pn_trk_live_q == 2'b00, 1'b1);
+    rst_n = 1'b1;
+    live_q.delete();
+    head_ptr = 0;
+    tail_ptr = 0;
+    p1_next = 1'b0;
+    flush_prev = 1'b0;
+    redirect_prev = 1'b0;
+    commit_prev = 2'b00;
+
+    // first allocations after reset
+    budget = 4 * RING;
+    while (live_q.size() < 2 && budget > 0) begin
+      step();
+      budget--;
+    end
+    step();
+    if (live_q.size() > 0) seen_live_after_reset++;
+  endtask
+
   // SEQUENCE
   initial begin
     // Events during reset
@@ -538,6 +590,7 @@ module tb_trk;
     pn_sqa_valid = 1'b1;
     @(negedge clk);
     expect_int("occupancy in reset", int'(pn_trk_occ_q), 0);
+    expect_bit("live flags in reset", pn_trk_live_q == 2'b00, 1'b1);
     expect_bit("redirect in reset", pn_rcv_redirect, 1'b0);
     pn_flush = 1'b0;
     pn_res_valid = 2'b00;
@@ -548,6 +601,7 @@ module tb_trk;
     pn_sqa_valid = 1'b1;
     #1;
     expect_bit("redirect with the ring empty", pn_rcv_redirect, 1'b0);
+    expect_bit("live flags with the ring empty", pn_trk_live_q == 2'b00, 1'b1);
     pn_res_valid = 2'b00;
     pn_sqa_valid = 1'b0;
 
@@ -602,7 +656,7 @@ module tb_trk;
     expect_int("stalls at the fixed latency", stall_cycles, 0);
     steady = 1'b0;
 
-    // random traffic again
+    // random traffic again, with resets
     fetch_pct = 90;
     two_pct = 30;
     empty_pct = 5;
@@ -610,7 +664,11 @@ module tb_trk;
     res_pct = 40;
     sqa_pct = 3;
     flush_per_mille = 3;
-    repeat (CYCLES / 3) step();
+    repeat (CYCLES / 6) step();
+    reset_ring(2);
+    repeat (CYCLES / 6) step();
+    reset_ring(1);
+    repeat (100) step();
 
     $display("seen: %0d double mispredictions, %0d mispredictions over a squash-after,",
              seen_two_misp, seen_misp_over_sqa);
@@ -620,6 +678,9 @@ module tb_trk;
              seen_full_redirect, seen_resolve_commit);
     $display("      %0d winners retired at the redirect, %0d flushes over a redirect",
              seen_winner_commit, seen_flush_over_redirect);
+    $display("      %0d single live tags after a redirect, %0d flushes with a commit,",
+             seen_one_live_after_redirect, seen_live_after_flush);
+    $display("      %0d resets with branches live", seen_live_after_reset);
     expect_bit("double mispredictions seen", seen_two_misp > 0, 1'b1);
     expect_bit("misprediction over squash-after seen", seen_misp_over_sqa > 0, 1'b1);
     expect_bit("squash-after after a misprediction seen", seen_sqa_after_misp > 0, 1'b1);
@@ -627,6 +688,9 @@ module tb_trk;
     expect_bit("resolution with commit seen", seen_resolve_commit > 0, 1'b1);
     expect_bit("winner retired at the redirect seen", seen_winner_commit > 0, 1'b1);
     expect_bit("flush over redirect seen", seen_flush_over_redirect > 0, 1'b1);
+    expect_bit("one live tag after a redirect seen", seen_one_live_after_redirect > 0, 1'b1);
+    expect_bit("flush with a commit seen", seen_live_after_flush > 0, 1'b1);
+    expect_bit("allocation after a reset seen", seen_live_after_reset == 2, 1'b1);
 
     if (errors == 0) begin
       $display("TEST PASSED: %0d checks, %0d redirects, %0d flushes", checks, redirects, flushes);

@@ -34,6 +34,7 @@ interface trn_if (
   logic pn_csr_enable;
   logic [THETA_W-1:0] pn_csr_theta;
   logic [1:0] pn_trn_cmt_fire_t0;
+  logic [1:0] pn_trk_live_q;
   logic [2*LOG2N-1:0] pn_trk_cmt_row_t1;
   logic [2*SUM_W-1:0] pn_trk_cmt_y_t1;
   logic [1:0] pn_trk_cmt_dir_t1;
@@ -48,7 +49,7 @@ interface trn_if (
   logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q;
   logic [2*BANKS-1:0] pn_wgt_op_take;
   logic [BANKS*UQ-1:0] pn_wgt_wait_q;
-  logic [UQ_W:0] pn_trn_uq_level;
+  logic [UQ_W:0] pn_trn_uq_level_next;
   logic [1:0] pn_trn_ev_cmt;
   logic [1:0] pn_trn_ev_misp;
   logic pn_trn_ev_stall;
@@ -282,6 +283,9 @@ class trn_env;
   int taken_pct;
   bit sweep;
   bit stress_theta;
+  int alloc_pct;
+  int recover_per_mille;
+  int alloc_from;  // first cycle with allocations
 
   // driven this cycle
   bit reset_now;
@@ -292,6 +296,8 @@ class trn_env;
   int take_count[BANKS];
 
   // commit state
+  int ring_live;  // tags live at the start of the cycle
+  bit held_since_reset;
   int next_tag;
   bit ready_exp;
   trn_commit in_t1[$];
@@ -312,6 +318,9 @@ class trn_env;
   int cov_wait_first;
   int cov_wait_second;
   int cov_reset_waiting;
+  int cov_no_live_0;
+  int cov_no_live_1;
+  int cov_held_reset;
 
   function new(virtual trn_if vif);
     this.vif = vif;
@@ -326,6 +335,8 @@ class trn_env;
     enable_pct = 0;
     taken_pct = 50;
     sweep = 1'b1;
+    alloc_pct = 80;
+    recover_per_mille = 5;
   endfunction
 
   function void check(bit ok, string what);
@@ -345,8 +356,6 @@ class trn_env;
     int level = model.level();
     check(vif.pn_cmt_ready === (ready_exp && !vif.pn_wgt_sweep), $sformatf(
           "ready %b, expected %b", vif.pn_cmt_ready, ready_exp && !vif.pn_wgt_sweep));
-    check(vif.pn_trn_uq_level === (UQ_W + 1)'(level), $sformatf(
-          "queue level %0d, expected %0d", vif.pn_trn_uq_level, level));
     for (int k = 1; k <= H; k++) begin
       check(sum_field(vif.pn_trn_r_q, k) == model.r[k], $sformatf(
             "R[%0d] %0d, expected %0d", k, sum_field(vif.pn_trn_r_q, k), model.r[k]));
@@ -433,6 +442,7 @@ class trn_env;
   function void plan_commit();
     bit keep = vif.pn_cmt_valid[0] && !vif.pn_cmt_ready && $urandom_range(99, 0) < hold_pct;
     if (!keep) begin
+      held_since_reset = 1'b0;
       offer_valid = 2'b00;
       if ($urandom_range(99, 0) < offer_pct) begin
         offer_valid = $urandom_range(99, 0) < pair_pct ? 2'b11 : 2'b01;
@@ -479,6 +489,7 @@ class trn_env;
         weights[s*PWGT_W+(j-1)*WGT_W+:WGT_W] = WGT_W'(c.weight[j]);
       end
     end
+    vif.pn_trk_live_q = {ring_live >= 2, ring_live >= 1};
     vif.pn_trk_cmt_row_t1 = rows;
     vif.pn_trk_cmt_y_t1 = ys;
     vif.pn_trk_cmt_dir_t1 = dirs;
@@ -531,9 +542,15 @@ class trn_env;
     int fires;
     int oldest;
 
-    fire_exp[0] = offer_valid[0] && ready_exp && !sweep;
-    fire_exp[1] = offer_valid[1] && ready_exp && !sweep;
+    // A slot fires only on a live tag of the ring.
+    fire_exp[0] = offer_valid[0] && ready_exp && !sweep && ring_live >= 1;
+    fire_exp[1] = offer_valid[1] && ready_exp && !sweep && ring_live >= 2;
     fires = int'(fire_exp[0]) + int'(fire_exp[1]);
+    if (offer_valid[0] && ready_exp && !sweep && ring_live == 0) begin
+      cov_no_live_0++;
+      if (held_since_reset) cov_held_reset++;
+    end
+    if (offer_valid[1] && ready_exp && !sweep && ring_live == 1) cov_no_live_1++;
     check(vif.pn_trn_cmt_fire_t0 === fire_exp, $sformatf(
           "fire %b, expected %b", vif.pn_trn_cmt_fire_t0, fire_exp));
     check(vif.pn_trn_ev_cmt === 2'(fires), "commit event count");
@@ -582,6 +599,8 @@ class trn_env;
 
     // state after the edge
     model.release_entries(frees);
+    check(vif.pn_trn_uq_level_next === (UQ_W + 1)'(model.level()), $sformatf(
+          "next queue level %0d, expected %0d", vif.pn_trn_uq_level_next, model.level()));
     foreach (lanes[j]) begin
       foreach (lanes[j].effect_list[i]) begin
         int n = lanes[j].effect_list[i];
@@ -599,13 +618,30 @@ class trn_env;
     end
     next_tag += fires;
     ready_exp = UQ - model.level() - fires >= 2;
+    step_ring(fires);
+  endfunction
+
+  // RING OCCUPANCY
+  // Blocks allocate up to two tags a cycle, and recoveries squash some of the
+  // youngest.
+  function void step_ring(int fires);
+    ring_live -= fires;
+    if (cycle >= alloc_from && $urandom_range(99, 0) < alloc_pct) begin
+      ring_live += $urandom_range(2, 1);
+    end
+    if ($urandom_range(999, 0) < recover_per_mille) begin
+      ring_live = $urandom_range(ring_live, 0);
+    end
+    if (ring_live > RING) ring_live = RING;
   endfunction
 
   function void reset_state();
     model.reset();
     foreach (lanes[j]) lanes[j].reset();
     in_t1.delete();
-    next_tag  = 0;
+    held_since_reset = offer_valid[0];
+    ring_live = 0;
+    next_tag = 0;
     ready_exp = 1'b0;
   endfunction
 
@@ -623,7 +659,7 @@ class trn_env;
     #1;
     if (reset_now) begin
       check(
-          vif.pn_cmt_ready === 1'b0 && vif.pn_trn_uq_level === '0 &&
+          vif.pn_cmt_ready === 1'b0 && vif.pn_trn_uq_level_next === '0 &&
             vif.pn_trn_op_valid_q === '0 && vif.pn_trn_r_q === '0 && vif.pn_trn_g_q === '0,
           "state in reset");
       check(
@@ -641,15 +677,20 @@ class trn_env;
   endtask
 
   // PHASES
+  // Commits offered in reset are held through the sweep, and the ring stays
+  // empty for a few cycles after it.
   task phase_reset(int cycles, int sweep_cycles);
     reset_now = 1'b1;
     sweep = 1'b1;
     offer_pct = 50;
     pair_pct = 50;
+    hold_pct = 100;
     run_cycles(cycles);
-    reset_now = 1'b0;
+    reset_now  = 1'b0;
+    alloc_from = cycle + sweep_cycles + $urandom_range(3, 1);
     run_cycles(sweep_cycles);
     sweep = 1'b0;
+    hold_pct = 50;
   endtask
 
   task lanes_random(int slow_pct);
@@ -708,6 +749,15 @@ class trn_env;
     stress_theta = 1'b0;
   endtask
 
+  // Few live tags, so commits meet an empty ring or one live tag.
+  task phase_sparse(int cycles);
+    offer_pct = 90;
+    pair_pct  = 80;
+    alloc_pct = 30;
+    run_cycles(cycles);
+    alloc_pct = 80;
+  endtask
+
   task phase_disabled(int cycles);
     offer_pct  = 90;
     pair_pct   = 70;
@@ -732,7 +782,7 @@ class trn_env;
       waited++;
     end
     run_cycles(4);
-    check(model.level() == 0 && vif.pn_trn_uq_level === '0, "queue drained");
+    check(model.level() == 0 && vif.pn_trn_uq_level_next === '0, "queue drained");
     foreach (lanes[j]) begin
       check(lanes[j].taken == model.pushed && lanes[j].idle(), $sformatf(
             "lane %0d took %0d of %0d updates", j, lanes[j].taken, model.pushed));
@@ -793,6 +843,9 @@ class trn_env;
     check(cov_wait_first > 0, "no oldest entry held by a wait bit alone");
     check(cov_wait_second > 0, "no second entry held by a wait bit alone");
     check(cov_reset_waiting > 0, "no reset with deferred ops");
+    check(cov_no_live_0 > 0, "no commit offered with no live tag");
+    check(cov_no_live_1 > 0, "no pair offered with one live tag");
+    check(cov_held_reset > 0, "no commit held across a reset");
     check(joins > 0, "no op joined a waiting entry");
     check(refusals > 0, "no op refused by a full lane");
     $display("pairs %0d, full %0d, credit stalls %0d, two pushes %0d, two frees %0d", cov_pairs,
@@ -802,11 +855,14 @@ class trn_env;
              joins, refusals, cov_wait_first, cov_wait_second);
     $display("trains weak %0d wrong %0d, skips %0d, disabled %0d, updates %0d", cov_weak_trains,
              cov_wrong_trains, cov_skips, cov_disabled, model.pushed);
+    $display("no live tag for slot 0 %0d, slot 1 %0d, held across reset %0d", cov_no_live_0,
+             cov_no_live_1, cov_held_reset);
   endfunction
 
   task run();
     phase_reset(4, 30);
     phase_random(3000);
+    phase_sparse(1000);
     phase_starved(4);
     phase_disabled(300);
     phase_settings(2000);
@@ -838,34 +894,35 @@ module tb_trn;
       .RING_W(RING_W),
       .UQ_W  (UQ_W)
   ) u_dut (
-      .clk               (clk),
-      .rst_n             (bus.rst_n),
-      .pn_cmt_valid      (bus.pn_cmt_valid),
-      .pn_cmt_ready      (bus.pn_cmt_ready),
-      .pn_cmt_tag        (bus.pn_cmt_tag),
-      .pn_cmt_taken      (bus.pn_cmt_taken),
-      .pn_wgt_sweep      (bus.pn_wgt_sweep),
-      .pn_csr_enable     (bus.pn_csr_enable),
-      .pn_csr_theta      (bus.pn_csr_theta),
-      .pn_trn_cmt_fire_t0(bus.pn_trn_cmt_fire_t0),
-      .pn_trk_cmt_row_t1 (bus.pn_trk_cmt_row_t1),
-      .pn_trk_cmt_y_t1   (bus.pn_trk_cmt_y_t1),
-      .pn_trk_cmt_dir_t1 (bus.pn_trk_cmt_dir_t1),
-      .pn_trk_cmt_pwgt_t1(bus.pn_trk_cmt_pwgt_t1),
-      .pn_trn_r_next     (bus.pn_trn_r_next),
-      .pn_trn_g_next     (bus.pn_trn_g_next),
-      .pn_trn_r_q        (bus.pn_trn_r_q),
-      .pn_trn_g_q        (bus.pn_trn_g_q),
-      .pn_trn_op_valid_q (bus.pn_trn_op_valid_q),
-      .pn_trn_op_row_q   (bus.pn_trn_op_row_q),
-      .pn_trn_op_inc_q   (bus.pn_trn_op_inc_q),
-      .pn_trn_op_entry_q (bus.pn_trn_op_entry_q),
-      .pn_wgt_op_take    (bus.pn_wgt_op_take),
-      .pn_wgt_wait_q     (bus.pn_wgt_wait_q),
-      .pn_trn_uq_level   (bus.pn_trn_uq_level),
-      .pn_trn_ev_cmt     (bus.pn_trn_ev_cmt),
-      .pn_trn_ev_misp    (bus.pn_trn_ev_misp),
-      .pn_trn_ev_stall   (bus.pn_trn_ev_stall)
+      .clk                 (clk),
+      .rst_n               (bus.rst_n),
+      .pn_cmt_valid        (bus.pn_cmt_valid),
+      .pn_cmt_ready        (bus.pn_cmt_ready),
+      .pn_cmt_tag          (bus.pn_cmt_tag),
+      .pn_cmt_taken        (bus.pn_cmt_taken),
+      .pn_wgt_sweep        (bus.pn_wgt_sweep),
+      .pn_csr_enable       (bus.pn_csr_enable),
+      .pn_csr_theta        (bus.pn_csr_theta),
+      .pn_trn_cmt_fire_t0  (bus.pn_trn_cmt_fire_t0),
+      .pn_trk_live_q       (bus.pn_trk_live_q),
+      .pn_trk_cmt_row_t1   (bus.pn_trk_cmt_row_t1),
+      .pn_trk_cmt_y_t1     (bus.pn_trk_cmt_y_t1),
+      .pn_trk_cmt_dir_t1   (bus.pn_trk_cmt_dir_t1),
+      .pn_trk_cmt_pwgt_t1  (bus.pn_trk_cmt_pwgt_t1),
+      .pn_trn_r_next       (bus.pn_trn_r_next),
+      .pn_trn_g_next       (bus.pn_trn_g_next),
+      .pn_trn_r_q          (bus.pn_trn_r_q),
+      .pn_trn_g_q          (bus.pn_trn_g_q),
+      .pn_trn_op_valid_q   (bus.pn_trn_op_valid_q),
+      .pn_trn_op_row_q     (bus.pn_trn_op_row_q),
+      .pn_trn_op_inc_q     (bus.pn_trn_op_inc_q),
+      .pn_trn_op_entry_q   (bus.pn_trn_op_entry_q),
+      .pn_wgt_op_take      (bus.pn_wgt_op_take),
+      .pn_wgt_wait_q       (bus.pn_wgt_wait_q),
+      .pn_trn_uq_level_next(bus.pn_trn_uq_level_next),
+      .pn_trn_ev_cmt       (bus.pn_trn_ev_cmt),
+      .pn_trn_ev_misp      (bus.pn_trn_ev_misp),
+      .pn_trn_ev_stall     (bus.pn_trn_ev_stall)
   );
 
   initial begin
@@ -877,6 +934,7 @@ module tb_trn;
     bus.pn_wgt_sweep = 1'b1;
     bus.pn_csr_enable = 1'b1;
     bus.pn_csr_theta = THETA_W'(THETA_RST);
+    bus.pn_trk_live_q = '0;
     bus.pn_trk_cmt_row_t1 = '0;
     bus.pn_trk_cmt_y_t1 = '0;
     bus.pn_trk_cmt_dir_t1 = '0;

@@ -39,6 +39,7 @@ module tb_wgt;
   logic [2*BANKS*UQ_W-1:0] pn_trn_op_entry_q = '0;
   wire [2*ROWW_W-1:0] pn_wgt_w_p1;
   wire pn_wgt_sweep;
+  wire pn_wgt_sweep_next;
   wire [2*BANKS-1:0] pn_wgt_op_take;
   wire [BANKS*UQ-1:0] pn_wgt_wait_q;
   wire [2*BANKS-1:0] pn_wgt_take_now;
@@ -58,6 +59,7 @@ module tb_wgt;
       .pn_req_row_p0    (pn_req_row_p0),
       .pn_wgt_w_p1      (pn_wgt_w_p1),
       .pn_wgt_sweep     (pn_wgt_sweep),
+      .pn_wgt_sweep_next(pn_wgt_sweep_next),
       .pn_trn_op_valid_q(pn_trn_op_valid_q),
       .pn_trn_op_row_q  (pn_trn_op_row_q),
       .pn_trn_op_inc_q  (pn_trn_op_inc_q),
@@ -311,6 +313,34 @@ module tb_wgt;
     $error("cycle %0d: %s", cycle, text);
     if (errors > 20) $fatal(1, "too many errors");
   endtask
+
+  // SWEEP FLAGS
+  // The sweep holds for SUBROWS cycles after reset. Checks start once reset
+  // has been seen, because a random start leaves the flops unknown until then.
+  int sweep_left;  // sweep cycles from this one on
+  bit sweep_known = 1'b0;
+  longint sweep_next_seen;  // cycles with the next flag high
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweep_left  <= SUBROWS;
+      sweep_known <= 1'b1;
+    end else if (sweep_left > 0) begin
+      sweep_left <= sweep_left - 1;
+    end
+  end
+
+  always @(negedge clk) begin
+    if (sweep_known) begin
+      checks++;
+      if (pn_wgt_sweep !== (sweep_left > 0))
+        fail($sformatf("sweep flag %b with %0d sweep cycles left", pn_wgt_sweep, sweep_left));
+      if (pn_wgt_sweep_next !== (sweep_left > 1))
+        fail($sformatf(
+             "next sweep flag %b with %0d sweep cycles left", pn_wgt_sweep_next, sweep_left));
+      if (pn_wgt_sweep_next) sweep_next_seen++;
+    end
+  end
 
   // ONE CYCLE
   // Inputs change just after the rising edge and outputs are sampled at the
@@ -575,6 +605,7 @@ module tb_wgt;
     end
     checks++;
     if (sweep_cycles != SUBROWS) fail($sformatf("sweep took %0d cycles", sweep_cycles));
+    if (sweep_next_seen == 0) fail("next sweep flag never high");
   endtask
 
   // Retire stall figure
