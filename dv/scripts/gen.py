@@ -100,6 +100,59 @@ def throughput(args):
     write_trace(args.out, header, records)
 
 
+# WALK TRACE
+# Fetch walks a static image of 32-byte blocks in loops of 10, 20 or 30
+# consecutive blocks, each run 2 to 40 times. A loop may start at any block and
+# wraps from the last block of the image to the first. Each image block keeps
+# its own two slot offsets, slot 0 in the first half of the block and slot 1 in
+# the second. Whether a walked block holds one branch or two follows from its
+# place in the walk, so one image block can hold either on different visits.
+def walk(args):
+    if args.base % 4096 or args.blocks < 30:
+        raise SystemExit("walk: the base must be 4 KiB aligned and the image at least 30 blocks")
+    rng = random.Random(args.seed)
+    offsets = [(rng.randint(0, 7), rng.randint(8, 15)) for _ in range(args.blocks)]
+    hundredths = round(100 * args.two)
+    records = []
+    walked = 0
+    two = 0
+    loops = 0
+    while len(records) < args.branches:
+        start = rng.randrange(args.blocks)
+        length = 10 * rng.randint(1, 3)
+        turns = rng.randint(2, 40)
+        loops += 1
+        for turn in range(turns):
+            for step in range(length):
+                block = (start + step) % args.blocks
+                address = args.base + BLOCK * block
+                first, second = offsets[block]
+                if args.placement == "random":
+                    pair = rng.random() < args.two
+                else:
+                    pair = hundredths * (walked + 1) // 100 > hundredths * walked // 100
+                pair = pair and len(records) + 2 <= args.branches
+
+                # only the back edge is taken
+                last = int(step == length - 1)
+                if pair:
+                    records.append((address + 2 * first, 0))
+                    records.append((address + 2 * second, last))
+                    two += 1
+                else:
+                    records.append((address + 2 * first, last))
+                walked += 1
+                if len(records) >= args.branches:
+                    break
+            if len(records) >= args.branches:
+                break
+
+    header = [f"walk seed {args.seed} image {args.blocks} blocks at {args.base:#x}"
+              f" placement {args.placement} two {args.two} branches {args.branches}",
+              f"blocks {walked} two-branch {two} loops {loops}"]
+    write_trace(args.out, header, records)
+
+
 def main():
     parser = argparse.ArgumentParser()
     commands = parser.add_subparsers(dest="command", required=True)
@@ -122,6 +175,16 @@ def main():
     command.add_argument("--base", type=lambda text: int(text, 0), default=0x40000)
     command.add_argument("out")
     command.set_defaults(run=throughput)
+
+    command = commands.add_parser("walk")
+    command.add_argument("--seed", type=int, default=1)
+    command.add_argument("--branches", type=int, default=200000)
+    command.add_argument("--two", type=float, default=0.3)
+    command.add_argument("--placement", choices=("random", "even"), default="random")
+    command.add_argument("--blocks", type=int, default=4096)
+    command.add_argument("--base", type=lambda text: int(text, 0), default=0x80000)
+    command.add_argument("out")
+    command.set_defaults(run=walk)
 
     args = parser.parse_args()
     args.run(args)

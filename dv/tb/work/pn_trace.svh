@@ -70,4 +70,29 @@ class pn_trace;
     if (outcome[k] || pc[k][38:5] != pc[k+1][38:5] || pc[k+1][4:1] <= pc[k][4:1]) return 1;
     return 2;
   endfunction
+
+  // Keeps the first n blocks
+  function void cut_blocks(int n);
+    int k = 0;
+    int kept = 0;
+    while (k < pc.size() && kept < n) begin
+      k += block_size(k);
+      kept++;
+    end
+    if (k == pc.size()) return;
+    complete = 0;
+    pc = new[k](pc);
+    outcome = new[k](outcome);
+    taken = 0;
+    foreach (outcome[i]) taken += outcome[i];
+  endfunction
+
+  // Block counts of the generator header, -1 when absent
+  function void header_blocks(output int blocks, output int two);
+    blocks = -1;
+    two = -1;
+    foreach (notes[k]) if ($sscanf(notes[k], " blocks %d two-branch %d", blocks, two) == 2) return;
+    blocks = -1;
+    two = -1;
+  endfunction
 endclass

@@ -36,6 +36,19 @@ class pn_trace_source extends pn_block_source;
   int            answer_slots[$];       // slots answered in it
   longint        stalled[$];            // retire stall cycles
 
+  // RING-ROOM RULE
+  // Without recovery, ready is low exactly when the live branches after the
+  // previous cycle, plus two for a block accepted in it, plus two, exceed the
+  // ring. A block counts as its answered slots once allocated, and it is
+  // allocated the cycle before its response.
+  bit            check_ring_room;
+  int            ring;
+  longint        allocated;
+  longint        committed;
+  bit            accepted_last;
+  longint        rule_low;              // cycles the rule holds ready low
+  longint        rule_differs[$];       // cycles whose ready differs from the rule
+
   function new(pn_trace trace, pn_fetch fetch);
     this.trace = trace;
     this.fetch = fetch;
@@ -95,10 +108,21 @@ class pn_trace_source extends pn_block_source;
       last_accept = s.cycle;
       accepted_blocks++;
     end
+    if (check_ring_room) ring_room(s);
     if (s.req_valid && !s.req_ready) refused.push_back(s.cycle - ready_from);
     if (s.cmt_valid[0] && !s.cmt_ready) stalled.push_back(s.cycle - ready_from);
     if (s.cmt_valid[0] && s.cmt_ready) last_commit = s.cycle;
     if (s.rsp_valid) answer(s);
+  endfunction
+
+  function void ring_room(pn_sample_t s);
+    bit room;
+    if (s.rsp_valid) allocated += s.rsp_slot_valid[0] + s.rsp_slot_valid[1];
+    room = allocated - committed + (accepted_last ? 2 : 0) + 2 <= ring;
+    if (!room) rule_low++;
+    if (room != s.req_ready) rule_differs.push_back(s.cycle - ready_from);
+    accepted_last = s.req_valid && s.req_ready;
+    if (s.cmt_valid[0] && s.cmt_ready) committed += s.cmt_valid[1] ? 2 : 1;
   endfunction
 
   // Response of a trace block

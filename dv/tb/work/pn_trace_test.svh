@@ -13,10 +13,13 @@ class pn_trace_test;
     this.make_target = make_target;
   endfunction
 
-  // A limit of 0 loads the whole trace.
-  task load(string path, bit follow_outcomes, int limit);
+  // A limit of 0 loads the whole trace. A block limit keeps the first blocks
+  // instead, of at most two branches each.
+  task load(string path, bit follow_outcomes, int limit, int block_limit = 0);
     trace = new(path);
-    if (!trace.load(limit)) $fatal(1, "TEST FAILED: trace %s not loaded", path);
+    if (!trace.load(block_limit > 0 ? 2 * block_limit : limit))
+      $fatal(1, "TEST FAILED: trace %s not loaded", path);
+    if (block_limit > 0) trace.cut_blocks(block_limit);
     source = new(trace, env.fetch);
     source.follow_outcomes = follow_outcomes;
     env.fetch.source = source;
@@ -28,10 +31,12 @@ class pn_trace_test;
     env.max_cycles = cycle_limit + 50000;
   endtask
 
-  task start(bit enable);
+  // A negative theta leaves THETA at its reset value.
+  task start(bit enable, int theta = -1);
     env.fetch.stop = 1;
     env.start();
     if (!enable) env.apb_write(REG_CTRL, 32'h0);
+    if (theta >= 0) env.apb_write(REG_THETA, theta);
     source.ready_from = env.model.ready_from;
     env.fetch.stop = 0;
   endtask
@@ -48,6 +53,15 @@ class pn_trace_test;
     longint sum = 0;
     foreach (env.backend.commit_latency[k]) sum += env.backend.commit_latency[k];
     return env.backend.commit_latency.size() ? real'(sum) / env.backend.commit_latency.size() : 0.0;
+  endfunction
+
+  function void latency_range(output longint lo, output longint hi);
+    lo = -1;
+    hi = -1;
+    foreach (env.backend.commit_latency[k]) begin
+      if (lo < 0 || env.backend.commit_latency[k] < lo) lo = env.backend.commit_latency[k];
+      if (env.backend.commit_latency[k] > hi) hi = env.backend.commit_latency[k];
+    end
   endfunction
 
   function string cycle_list(longint cycles[$]);

@@ -11,6 +11,8 @@ class pn_work_tests;
   localparam int TRAIN_RESOLVE_DELAY = 43;  // commit 45 cycles after acceptance
   localparam bit [31:0] THETA_MAX = 32'h1fff;
   localparam real FULL_LOAD = 1.29;          // 30% two-branch blocks
+  localparam int WALK_LATENCY = 45;
+  localparam int THETA_RESET = 73;
 
   function new(pn_env env);
     this.env = env;
@@ -26,6 +28,8 @@ class pn_work_tests;
       "throughput": throughput_trace(1);
       "throughput_disabled": throughput_trace(0);
       "throughput_train": throughput_train_trace();
+      "walk": walk_trace();
+      "ring_room": ring_room_trace();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
   endtask
@@ -112,6 +116,127 @@ class pn_work_tests;
     t.target(env.n_offered_not_ready == 0 && span == t.source.accepted_blocks,
              $sformatf("one block accepted every cycle over %0d blocks (%0d branches), %0d refused",
                        t.source.accepted_blocks, t.trace.size(), env.n_offered_not_ready));
+    env.finish();
+  endtask
+
+  // LOOP WALK RUN
+  // Every branch resolves as predicted and commits latency cycles after its
+  // block is accepted, or later when retire stalls hold it. The ring-room rule
+  // is checked in every cycle of the run.
+  task walk_run(pn_trace_test t, int latency, bit enable, int theta, int blocks);
+    t.load(trace_path, 0, limit, blocks);
+    env.backend.delay_min = latency - 2;
+    env.backend.delay_max = latency - 2;
+    t.start(enable, theta);
+    t.source.ring = env.cfg.ring;
+    t.source.check_ring_room = 1;
+    t.run_trace();
+  endtask
+
+  function void walk_lines(pn_trace_test t, int latency, output longint refused, output real stall_pct);
+    longint cycles = t.cycles();
+    longint span = t.source.last_accept - t.source.first_accept + 1;
+    longint lo;
+    longint hi;
+    t.latency_range(lo, hi);
+    refused = env.n_offered_not_ready;
+    stall_pct = t.percent(env.n_retire_stall, cycles);
+    t.print_run();
+    $display("%s: CTRL.ENABLE %0d, THETA %0d, commits %0d to %0d cycles after acceptance (mean %.2f, set to %0d)",
+             t.name, env.model.enable, env.model.theta, lo, hi, t.mean_latency(), latency);
+    $display("%s: %0d blocks, %0d with two branches (%.2f%%), %.3f answered branches a block", t.name,
+             t.source.blocks, t.source.two_slot_blocks, t.percent(t.source.two_slot_blocks, t.source.blocks),
+             real'(t.source.slots_answered) / t.source.blocks);
+    $display("%s: %0d blocks accepted in %0d cycles, %0d of %0d cycles refused (%.3f%%), ring-room rule low in %0d",
+             t.name, t.source.accepted_blocks, span, refused, cycles, t.percent(refused, cycles),
+             t.source.rule_low);
+    $display("%s: %0d retire stall cycles of %0d (%.3f%%)", t.name, env.n_retire_stall, cycles, stall_pct);
+    t.window_lines(10);
+    t.measure_line(cycles);
+  endfunction
+
+  // Test conditions of every walk run
+  function void walk_checks(pn_trace_test t, int latency, bit enable);
+    longint lo;
+    longint hi;
+    int blocks;
+    int two;
+    t.latency_range(lo, hi);
+    env.sb.check(env.model.redirects == 0, "redirect in a walk run");
+    env.sb.check(t.source.rule_differs.size() == 0, "pn_req_ready_p0 differs from the ring-room rule",
+                 $sformatf("%0d cycles:%s", t.source.rule_differs.size(), t.cycle_list(t.source.rule_differs)));
+    env.sb.check(lo == latency, "test condition: commit earlier or later than set",
+                 $sformatf("first commit latency %0d, set %0d", lo, latency));
+    if (!enable) begin
+      env.sb.check(hi == latency, "test condition: commit held with nothing training",
+                   $sformatf("%0d cycles", hi));
+      env.sb.check(t.source.slots_answered == t.trace.size(), "test condition: slot left unanswered",
+                   $sformatf("%0d of %0d", t.source.slots_answered, t.trace.size()));
+    end
+    t.trace.header_blocks(blocks, two);
+    if (t.trace.complete)
+      env.sb.check(blocks == t.source.blocks && two == t.source.two_slot_blocks,
+                   "test condition: blocks differ from the trace header",
+                   $sformatf("header %0d and %0d, run %0d and %0d", blocks, two, t.source.blocks,
+                             t.source.two_slot_blocks));
+    t.check_complete();
+  endfunction
+
+  // THROUGHPUT ON A LOOP WALK
+  task walk_trace();
+    pn_trace_test t = new(env, "walk", make_target);
+    int latency;
+    int enable;
+    int theta;
+    int blocks;
+    longint refused;
+    longint span;
+    real stall_pct;
+    string what;
+    if (!$value$plusargs("LATENCY=%d", latency)) latency = WALK_LATENCY;
+    if (!$value$plusargs("ENABLE=%d", enable)) enable = 0;
+    if (!$value$plusargs("THETA=%d", theta)) theta = -1;
+    if (!$value$plusargs("BLOCKS=%d", blocks)) blocks = 0;
+    walk_run(t, latency, enable != 0, theta, blocks);
+    walk_lines(t, latency, refused, stall_pct);
+    walk_checks(t, latency, enable != 0);
+    env.sb.check(env.model.enable == (enable != 0) && env.model.theta == (theta >= 0 ? theta : THETA_RESET),
+                 "test condition: CTRL.ENABLE or THETA not as set");
+    span = t.source.last_accept - t.source.first_accept + 1;
+    what = $sformatf("%s%0d blocks (%0d branches, %.2f%% two-branch) at commit latency %0d, CTRL.ENABLE %0d",
+                     t.trace.complete ? "" : "first ", t.source.blocks, t.trace.size(),
+                     t.percent(t.source.two_slot_blocks, t.source.blocks), latency, enable != 0);
+    t.target(refused == 0 && span == t.source.accepted_blocks,
+             $sformatf("one block accepted every cycle over %s, %0d refused", what, refused));
+    if (enable)
+      t.target(stall_pct < RETIRE_STALL_LIMIT,
+               $sformatf("retire stalls %.3f%% (%0d cycles) < %.1f%% over %s", stall_pct, env.n_retire_stall,
+                         RETIRE_STALL_LIMIT, what));
+    env.finish();
+  endtask
+
+  // RING-ROOM RULE
+  // Every block holds two branches and commits exactly latency cycles after
+  // acceptance. Ready never falls at a latency of RING/2 - 1 or less, and
+  // falls at any longer one.
+  task ring_room_trace();
+    pn_trace_test t = new(env, "ring_room", make_target);
+    int latency;
+    int bound = env.cfg.ring / 2 - 1;
+    longint refused;
+    real stall_pct;
+    if (!$value$plusargs("LATENCY=%d", latency)) $fatal(1, "TEST FAILED: no +LATENCY given");
+    walk_run(t, latency, 0, -1, 0);
+    walk_lines(t, latency, refused, stall_pct);
+    walk_checks(t, latency, 0);
+    env.sb.check(t.source.two_slot_blocks == t.source.blocks, "test condition: block with one branch");
+    if (latency <= bound)
+      env.sb.check(refused == 0, "block refused within the ring-room bound",
+                   $sformatf("%0d refused at latency %0d, bound %0d", refused, latency, bound));
+    else
+      env.sb.check(refused > 0, "no block refused beyond the ring-room bound",
+                   $sformatf("latency %0d, bound %0d", latency, bound));
+    $display("ring_room: latency %0d, bound %0d, %0d refused", latency, bound, refused);
     env.finish();
   endtask
 
