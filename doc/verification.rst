@@ -46,7 +46,11 @@ entry. The ones in ``pn_sum`` and ``pn_trn`` copy ``pn_sum_sr_q``,
 
 ``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags each protocol
 error of the interface specification (section Protocol errors) and the APB3
-handshake rules. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
+handshake rules. It checks the tag, resolution and outcome of a presented
+commit slot only when a tag is live for that slot, counting the tags answered
+in the cycle, because a slot without one is ignored. A commit slot that has
+been valid without a break since reset is flagged once a branch has been
+allocated after the reset, as a commit of a branch from before the reset. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
 their assertions run in all top-level tests. ``dv/sva/pn_bpu_inv_chk.sv`` is
 bound into ``pn_bpu`` as well and checks the invariants of the whole block
 against a shadow (see Formal), so the top-level tests also run the properties
@@ -60,8 +64,9 @@ SR and SG, R, G and path, the live branches in age order, the update queue and
 the registers. Each live branch holds its row, y, d, SR and SG before it and
 the weights it read in all banks. A cycle is processed in this order:
 
-#. The APB access of the cycle. A read is compared with the register value at
-   the start of the cycle. A write to CTRL or THETA takes effect at once, so it
+#. The APB access of the cycle. A read is compared with the value that the
+   register holds in the access cycle, which is the model's state before it
+   processes the cycle. A write to CTRL or THETA takes effect at once, so it
    governs the block accepted and the commits accepted in the same cycle.
 #. The response of the cycle is compared with the block predicted in the
    previous cycle.
@@ -71,12 +76,15 @@ the weights it read in all banks. A cycle is processed in this order:
    beats a squash-after of the same branch). It squashes the younger branches,
    kills the block accepted in the previous cycle and restores SR and SG, and
    then the commits retire. Without a redirect the block accepted in the
-   previous cycle is predicted.
+   previous cycle is predicted. A commit slot takes effect only when a tag is
+   live for it at the start of the cycle (one for slot 0, two for slot 1).
+   An ignored slot trains nothing, leaves R, G and path alone and is not
+   counted.
 #. The block accepted in this cycle takes its weights from the table as it
    stands, which holds the ops reported up to the previous cycle.
 #. The ops that the weight-store monitor reports for this cycle are applied,
-   oldest update first. The updates of the commits of the previous cycle then
-   enter the queue.
+   oldest update first. Queue entries are freed, and the updates of the
+   commits of the previous cycle then enter the queue.
 #. The counters take the events of the cycle. NPRED counts the slots of the
    response, NCMT the commits, NSTALL the retire stall and NMISP the
    mispredicted commits of the previous cycle. A counter written in this cycle
@@ -88,11 +96,15 @@ result against the checkpoint of the branch. A commit that trains pushes one
 update of H + 1 ops, and the n-th update since reset is entry n mod UQ. The
 update enters its entry at the end of its T1 cycle, because its first op can
 be reported in the following cycle, and the entry must be free by then. An
-entry is free once the report has shown all ops of its update, so an op
-reported in the T1 cycle itself still frees it in time. Each reported op is
-checked against its entry. It must be pending, must not pass an older op on
-the same weight, and must come no earlier than two cycles after its commit.
-All pushed ops must be reported before the test ends.
+entry is freed in the first cycle after the report of its last op in which
+the older entry is freed too, in queue order and at most two a cycle. Each
+reported op is checked against its entry. It must be pending, must not pass
+an older op on the same weight, and must come no earlier than two cycles after
+its commit. All pushed ops must be reported before the test ends.
+
+STATUS is checked exactly in every read. SWEEP_BUSY is 1 in each cycle before
+the first cycle after the sweep. UQ_LEVEL counts the updates pushed and not
+freed up to the cycle before the access cycle.
 
 Commit ready
 ------------
@@ -104,13 +116,13 @@ keeps the queue by the rules above and checks each cycle after the sweep:
 
 * Ready high in cycle c. Two commits accepted in c, both training, must find
   their entries free at the end of their T1 cycle c + 1, counting the updates
-  of the earlier commits and the ops reported up to c + 1. A failure is an
+  of the earlier commits and the entries freed up to c + 1. A failure is an
   overflow that the ports could really have caused, so the check flags only
   real faults. It cannot see an overflow that another request stream would
   have caused by delaying a report, because it follows the reports of the run.
 * Ready low in cycle c. We require ready high when the commits of cycles
   c - 2 and c - 1, all counted as training, and two more would find their
-  entries free with the ops reported up to cycle c - 2. This is a bound, not
+  entries freed by cycle c - 2. This is a bound, not
   the specification. A register that takes the report of cycle c - 1 into
   account could raise ready one cycle earlier, and the model counts such
   cycles as ``cmt_ready_low_within_slack``. The slack is
@@ -146,7 +158,8 @@ reset                  every output zero while in reset, including the two synch
                        cycles, and PREADY high outside reset
 registers              read data and PSLVERR of every access, every counter read exactly
                        by the counting cycles of the specification, and STATUS exactly
-                       once the queue has been quiet for eight cycles
+                       in every read, also at the end of the sweep and with the queue
+                       busy
 =====================  ==================================================================
 
 A test ends by draining (fetch stops, the branches resolve and retire, and
@@ -185,7 +198,9 @@ flipped with ``p_misp`` percent. A branch resolves ``delay_min`` to
 retires in order up to two a cycle once resolved, holding commit valid through
 a low ready. Directed tests use ``force_res``, ``force_sqa_valid``,
 ``force_flush``, ``force_commit`` and ``stale_tag``. An action whose branch was
-squashed meanwhile is dropped and counted.
+squashed meanwhile is dropped and counted. ``hold_commit`` drives a given
+commit in every cycle, through a reset too, until it transfers outside reset.
+The back end retires only the slots that have a live branch.
 
 ``pn_apb_driver`` runs its queue of transfers in order and starts the next
 setup phase in the cycle after an access phase, so transfers queued together
@@ -199,19 +214,20 @@ them counter clears instead.
 back), ``reset_pulse`` and the run statistics ``n_cycles``,
 ``n_offered_not_ready``, ``n_retire_stall``, ``n_answered``, ``n_commits``,
 ``n_misp_commits`` and ``pn_backend.commit_latency``, which ``clear_stats()``
-restarts. ``read_all_registers`` reads the eight registers back to back.
+restarts. ``last`` holds the sample of the cycle that the last step
+processed. ``read_all_registers`` reads the eight registers back to back.
 
 Tests
 -----
 
-``make test`` runs the tests of ``dv/mk/*.mk``, 69 in all. A test passes when
+``make test`` runs the tests of ``dv/mk/*.mk``, 74 in all. A test passes when
 its command exits 0 and its log holds a line starting ``TEST PASSED:``, within
 a wall-clock limit (``TEST_TIMEOUT``, 600 s, unless the test sets its own).
 
 The top-level tests are registered in ``dv/mk/tb.mk``. The tests
 ``random_mix``, ``random_recovery``, ``ring_full_redirect``, ``uq_full`` and
-``dual_misp`` also run as ``*_small`` at H = 3, LOG2N = 3, RING_W = 3,
-UQ_W = 2 and LANE_W = 1, where the ring, the update queue and the lanes fill
+``dual_misp`` and ``reset_held_commit`` also run as ``*_small`` at H = 3,
+LOG2N = 3, RING_W = 3, UQ_W = 2 and LANE_W = 1, where the ring, the update queue and the lanes fill
 easily. ``random_mix_lane16`` runs ``random_mix`` with LANE_W = 4, so that a
 lane size other than the delivered one stays tested. Each directed test also
 requires its cover points, and fails if its case was never reached.
@@ -278,6 +294,23 @@ one_block_loop          eight rounds of a one-block loop after other rows were  
                         trained                                                   in each round)
 stale_events            resolutions and squash-afters of tags that are not        resolution_not_live,
                         live, also in the sweep, which the checker must flag      squash_after_not_live
+reset_held_commit       ten one-slot blocks, tag 0 resolved, its commit           commit_ignored_after_sweep,
+                        presented as rst_n falls and held through the sweep with  commit_presented_in_sweep,
+                        a block in every cycle. It transfers in the first cycle   commit_ignored_no_live_tag
+                        after the sweep and must be ignored. Ready must stay
+                        high from the next cycle, NCMT and NMISP must read zero,
+                        and the same rows are then trained. Later a commit of
+                        a tag that is not live
+reset_held_commit2      the same with both commit slots held, tag 1               as reset_held_commit,
+                        mispredicted, and later a two-slot commit with one live   commit_slot1_ignored
+                        tag
+status_sweep_end        STATUS read with the access in the last sweep cycle, in   status_read_last_sweep_cycle,
+                        the first cycle after it and back to back across it,      status_read_first_after_sweep,
+                        then bursts of STATUS reads while every commit trains     status_read_uq_busy,
+                                                                                  status_read_uq_changed,
+                                                                                  uq_two_freed_one_cycle
+sqa_commit              a squash-after and the commit of its branch in one        squash_after_commit_same_cycle,
+                        cycle, on slot 0 and on slot 1                            squash_after_commit_slot1
 model_selftest          hand-worked cases of the model at H = 3                   none (exact values)
 ======================  ========================================================  =================================
 
@@ -366,10 +399,6 @@ known in each cycle after reset. The tools' lines behind these runs are in
 Limits
 ------
 
-* STATUS.UQ_LEVEL follows the freeing of update entries, which lags the
-  take-effect report by a few cycles, and the specification gives no timing
-  for it. It is compared exactly only when the update queue has been quiet for
-  eight cycles, and otherwise against its range.
 * Commit ready must be high only by the bound described under Commit ready,
   one cycle later than a register could manage, because the specification
   states only when it must be low.

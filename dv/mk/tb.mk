@@ -64,3 +64,13 @@ TESTS += dual_misp_small
 dual_misp_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 30 $(addprefix -G,$(SMALL_TOP)) +TEST=dual_misp
 TESTS += random_mix_lane16
 random_mix_lane16_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 33 -GLANE_W=4 +TEST=random_mix
+TESTS += reset_held_commit
+reset_held_commit_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 34 +TEST=reset_held_commit
+TESTS += reset_held_commit2
+reset_held_commit2_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 35 +TEST=reset_held_commit2
+TESTS += status_sweep_end
+status_sweep_end_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 36 +TEST=status_sweep_end
+TESTS += sqa_commit
+sqa_commit_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 37 +TEST=sqa_commit
+TESTS += reset_held_commit_small
+reset_held_commit_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 38 $(addprefix -G,$(SMALL_TOP)) +TEST=reset_held_commit

@@ -244,7 +244,10 @@ module pn_bpu_inv_chk #(
   wire [TAG_W-1:0] winner_tag = head_q + winner_age[TAG_W-1:0];
   wire redirect = event_found && !pn_flush;
 
-  wire [1:0] commit = {pn_cmt_valid[1] && pn_cmt_valid[0], pn_cmt_valid[0]} & {2{pn_cmt_ready}};
+  // A commit slot takes effect only with a tag live for it.
+  wire [1:0] commit = {
+    pn_cmt_valid[1] && pn_cmt_valid[0] && occ_q > PTR_W'(1), pn_cmt_valid[0] && occ_q != '0
+  } & {2{pn_cmt_ready}};
   wire [PTR_W-1:0] commits = PTR_W'(commit[0]) + PTR_W'(commit[1]);
   wire [TAG_W-1:0] commit_tag_0 = head_q;
   wire [TAG_W-1:0] commit_tag_1 = head_q + 1'b1;

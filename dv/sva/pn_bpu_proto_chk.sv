@@ -45,6 +45,8 @@ module pn_bpu_proto_chk #(
   bit          resolved [RING];
   bit          outcome  [RING];
   bit          direction[RING];
+  bit [   1:0] held_q;  // commit slots valid without a break since reset
+  bit          allocated_q;  // a branch allocated since the last reset
 
   function automatic void violation(string what);
     pn_obs_pkg::proto_errors++;
@@ -58,14 +60,18 @@ module pn_bpu_proto_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      head <= 0;
-      occ  <= 0;
+      head        <= 0;
+      occ         <= 0;
+      held_q      <= pn_cmt_valid;
+      allocated_q <= 1'b0;
     end else begin : track
       int          winner;
       int          ncmt;
+      int unsigned live;
       int unsigned new_head;
       int unsigned new_occ;
       bit          flushed;
+      bit [1:0]    held;
       winner = RING;
       pn_obs_pkg::proto_checks++;
 
@@ -94,18 +100,35 @@ module pn_bpu_proto_chk #(
       end
 
       // Commit slots
+      // Tags answered this cycle were allocated at the last edge, so they are
+      // live for the commit rule although no event may name them yet. A slot
+      // with no live tag is ignored and breaks no rule.
+      live = occ;
+      if (pn_rsp_valid_p2) live += pn_rsp_slot_valid_p2[0] + pn_rsp_slot_valid_p2[1];
       ncmt = 0;
       if (pn_cmt_valid[1] && !pn_cmt_valid[0]) violation("commit on slot 1 without slot 0");
       for (int k = 0; k < 2; k++) begin
         int unsigned tag;
-        if (!pn_cmt_valid[k]) continue;
+        int unsigned age;
+        if (!pn_cmt_valid[k] || k >= live) continue;
         tag = pn_cmt_tag[k*RING_W+:RING_W];
-        if (age_of(tag) != k) violation($sformatf("commit slot %0d of tag %0d, not the oldest live", k, tag));
-        else if (!resolved[tag]) violation($sformatf("commit of tag %0d before its resolution", tag));
+        age = (tag - head) & (RING - 1);
+        if (age != k) violation($sformatf("commit slot %0d of tag %0d, not the oldest live", k, tag));
+        else if (age >= occ || !resolved[tag]) violation($sformatf("commit of tag %0d before its resolution", tag));
         else if (outcome[tag] != pn_cmt_taken[k])
           violation($sformatf("commit outcome of tag %0d differs from its resolution", tag));
         if (pn_cmt_ready && pn_cmt_valid[0]) ncmt = k + 1;
       end
+
+      // Commit held across a reset
+      // A slot valid without a break since reset names a branch from before
+      // the reset, even after it transferred, because no commit after the
+      // reset can be legal before the first allocation.
+      held = held_q & pn_cmt_valid;
+      if (held != 2'b00 && (allocated_q || live > 0))
+        violation("commit held from before the reset still presented after the first allocation");
+      held_q      <= held;
+      allocated_q <= allocated_q || live > 0;
 
       // Join, squash, then retire
       new_occ = occ;

@@ -43,6 +43,15 @@ class pn_backend;
   int             stale_tag = -1;       // a resolution or squash-after of a tag that is not live
   bit             stale_sqa;
 
+  // RAW COMMIT
+  // Driven in every cycle, through a reset too, until it transfers outside
+  // reset, whatever the live branches are.
+  bit             raw_cmt_on;
+  bit [1:0]       raw_cmt_valid;
+  int             raw_cmt_tag[2];
+  bit [1:0]       raw_cmt_taken;
+  longint         raw_cmt_cycle = -1;   // cycle it transferred
+
   pn_branch       live_q[$];
   bit             cmt_pending;
   int             n_res;
@@ -130,8 +139,16 @@ class pn_backend;
         if (w < 0 || i < w) w = i;
       end
     end
+    // A commit slot without a live branch is ignored.
     if (s.cmt_valid[0] && s.cmt_ready) begin
       ncmt = s.cmt_valid[1] ? 2 : 1;
+      if (raw_cmt_on) begin
+        raw_cmt_on = 0;
+        raw_cmt_cycle = s.cycle;
+      end
+      if (ncmt > live_q.size()) ncmt = live_q.size();
+    end
+    if (ncmt > 0) begin
       last_commit_cycle = s.cycle;
       for (int k = 0; k < ncmt && k < live_q.size(); k++)
         if (live_q[k].blk != null) commit_latency.push_back(s.cycle - live_q[k].blk.accept_cycle);
@@ -242,5 +259,20 @@ class pn_backend;
       d.cmt_taken[i] = live_q[i].outcome;
     end
     cmt_pending = ncmt > 0;
+    if (raw_cmt_on) begin
+      d.cmt_valid = raw_cmt_valid;
+      for (int k = 0; k < 2; k++) d.cmt_tag[k] = 6'(raw_cmt_tag[k]);
+      d.cmt_taken = raw_cmt_taken;
+      cmt_pending = 0;
+    end
+  endfunction
+
+  function void hold_commit(bit [1:0] valid, int tag0, int tag1, bit [1:0] taken);
+    raw_cmt_on = 1;
+    raw_cmt_valid = valid;
+    raw_cmt_tag[0] = tag0;
+    raw_cmt_tag[1] = tag1;
+    raw_cmt_taken = taken;
+    raw_cmt_cycle = -1;
   endfunction
 endclass

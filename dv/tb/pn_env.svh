@@ -15,6 +15,7 @@ class pn_env;
   bit               rst_low;
   int               rst_action;         // 1 assert, 2 release, in the middle of the next cycle
   pn_drive_t        drv;
+  pn_sample_t       last;               // the cycle sampled by the last step
 
   // RUN STATISTICS
   longint           n_cycles;
@@ -116,7 +117,7 @@ class pn_env;
     if (s.req_valid && !s.req_ready) n_offered_not_ready++;
     if (s.cmt_valid[0] && !s.cmt_ready) n_retire_stall++;
     if (s.rsp_valid) n_answered += s.rsp_slot_valid[0] + s.rsp_slot_valid[1];
-    if (s.cmt_valid[0] && s.cmt_ready) n_commits += s.cmt_valid[1] ? 2 : 1;
+    n_commits += model.commits_now;
     n_misp_commits += model.misp_commits_now;
   endfunction
 
@@ -188,6 +189,7 @@ class pn_env;
     end
     @(vif.cb);
     s = sample();
+    last = s;
     model.step(s);
     fetch.observe(s);
     backend.observe(s);

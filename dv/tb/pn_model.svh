@@ -12,6 +12,7 @@ endclass
 class pn_update;
   longint seq;
   longint push_cycle;                   // cycle its commit was accepted
+  longint done_cycle = -1;              // report cycle of its last op
   int     row[];
   bit     inc[];
   bit     pending[];
@@ -62,12 +63,16 @@ class pn_model;
   longint          pushed;              // updates in the queue since reset
   longint          trained;             // updates pushed or staged since reset
   longint          oldest_seq;
-  longint          last_uq_change;
+  longint          free_next;           // oldest update whose entry is not freed
+  int              level_now;           // UQ_LEVEL of this cycle and the last
+  int              level_last;
 
   // COMMIT READY
   bit              cmt_ready_prev;
   int              cmt_ready_slack = 1;
   longint          freed_at[longint];   // free cycle by update number, recent ones only
+  int              commits_now;         // commit slots that took effect this cycle
+  longint          last_ignored_cycle = -1;
   int              ncmt_at[longint];    // commits accepted in a cycle, recent cycles only
   longint          trained_end[longint]; // trained at the end of a cycle, recent cycles only
 
@@ -156,6 +161,10 @@ class pn_model;
     pushed = 0;
     trained = 0;
     oldest_seq = 0;
+    free_next = 0;
+    level_now = 0;
+    level_last = 0;
+    commits_now = 0;
     cmt_ready_prev = 0;
     freed_at.delete();
     ncmt_at.delete();
@@ -234,9 +243,11 @@ class pn_model;
     int need;
     bit [1:0] res_misp;
     int res_idx[2];
+    int live_start;
 
     sb.cycle = c;
     misp_commits_now = 0;
+    commits_now = 0;
     prev_redirect = last_redirect;
     prev_winner_tag = last_winner_tag;
     prev_redirect_noreq = last_redirect && !last_redirect_req;
@@ -257,6 +268,8 @@ class pn_model;
       in_reset_prev = 0;
     end
     sweeping = c < ready_from;
+    level_last = level_now;
+    level_now = status_level();
 
     // The first cycle out of reset has one APB wait state.
     sb.check(s.pready == (c != sweep_first), "pn_apb_pready wrong outside reset");
@@ -272,6 +285,7 @@ class pn_model;
 
     // Request and commit handshakes
     accepted = s.req_valid && s.req_ready;
+    live_start = ring_q.size();
     ncmt = 0;
     if (s.cmt_ready && s.cmt_valid[0]) ncmt = s.cmt_valid[1] ? 2 : 1;
     if (sweeping) begin
@@ -279,6 +293,7 @@ class pn_model;
       sb.check(!s.cmt_ready, "pn_cmt_ready high during the clear sweep");
       if (c == ready_from - 1) sb.hit("sweep_last_cycle");
       if (c == sweep_first && s.req_valid) sb.hit("request_first_after_reset");
+      if (s.cmt_valid[0]) sb.hit("commit_presented_in_sweep");
       accepted = 0;
       ncmt = 0;
     end else begin
@@ -295,9 +310,19 @@ class pn_model;
       end
       if (c == ready_from) begin
         sb.check(s.req_ready, "pn_req_ready_p0 low in the cycle after the sweep");
+        sb.check(s.cmt_ready, "pn_cmt_ready low in the cycle after the sweep");
         if (s.req_valid) sb.hit("request_first_after_sweep");
       end
     end
+
+    // A commit slot without a live tag at the start of the cycle is ignored.
+    if (ncmt > live_start) begin
+      sb.hit(live_start == 0 ? "commit_ignored_no_live_tag" : "commit_slot1_ignored");
+      if (c == ready_from) sb.hit("commit_ignored_after_sweep");
+      last_ignored_cycle = c;
+      ncmt = live_start;
+    end
+    commits_now = ncmt;
     if (accepted) begin
       pn_block chk = new();
       chk.slot_valid = s.req_slot_valid;
@@ -332,6 +357,7 @@ class pn_model;
           w_idx = idx;
           w_keep = 1;
         end
+        if (idx >= 0 && idx < ncmt) sb.hit(idx == 0 ? "squash_after_commit_same_cycle" : "squash_after_commit_slot1");
         if (idx >= 0 && res_misp != 0) begin
           for (int p = 0; p < 2; p++)
             if (res_misp[p] && res_idx[p] == idx) sb.hit("squash_after_with_misp_same");
@@ -396,6 +422,7 @@ class pn_model;
     else pend = null;
 
     apply_reports(s, c);
+    free_entries(c);
     if (cmt_ready_prev) check_ready_room(c);
     install_updates(c);
     cmt_ready_prev = !sweeping && s.cmt_ready;
@@ -599,7 +626,6 @@ class pn_model;
     last_update = u;
     staged_q.push_back(u);
     trained++;
-    last_uq_change = c;
     if (update_level() == cfg.uq) sb.hit("update_queue_full");
   endfunction
 
@@ -613,14 +639,35 @@ class pn_model;
         sb.fail("update queue overflow: an update was pushed onto a busy entry", $sformatf("entry %0d", q));
       uq_arr[q] = u;
       pushed++;
-      last_uq_change = c;
     end
   endfunction
 
   function bit freed_by(longint seq, longint limit);
     if (seq < 0) return 1;
     if (freed_at.exists(seq)) return freed_at[seq] <= limit;
-    return seq < oldest_seq;
+    return seq < free_next;
+  endfunction
+
+  // Entries are freed in queue order, at most two a cycle, from the cycle
+  // after the report of their last op.
+  function void free_entries(longint c);
+    int n = 0;
+    longint old_seq;
+    while (n < 2 && free_next < pushed) begin
+      pn_update u = uq_arr[entry_index(free_next)];
+      if (u.left > 0 || u.done_cycle >= c) break;
+      freed_at[free_next] = c;
+      if (c > u.done_cycle + 1) sb.hit("uq_free_delayed");
+      free_next++;
+      n++;
+    end
+    if (n == 2) sb.hit("uq_two_freed_one_cycle");
+    while (freed_at.first(old_seq) && old_seq < free_next - 4 * cfg.uq) freed_at.delete(old_seq);
+  endfunction
+
+  // UQ_LEVEL as read in this cycle: pushes and frees up to the previous cycle
+  function int status_level();
+    return int'(pushed - free_next);
   endfunction
 
   // Ready was high in cycle c - 1, so two commits accepted then, both
@@ -651,12 +698,10 @@ class pn_model;
   function void apply_reports(pn_sample_t s, longint c);
     bit [1023:0] left_bits;
     int per_weight[string];
-    longint old_seq;
     rows_reported_prev = rows_reported_now;
     rows_reported_now.delete();
     if (s.op_done == 0) return;
     left_bits = s.op_done;
-    last_uq_change = c;
     for (longint seq = oldest_seq; seq < pushed; seq++) begin
       int q = entry_index(seq);
       pn_update u = uq_arr[q];
@@ -687,13 +732,12 @@ class pn_model;
         rows_reported_now[u.row[j]] = 1;
         u.pending[j] = 0;
         u.left--;
-        if (u.left == 0) freed_at[u.seq] = c;
+        if (u.left == 0) u.done_cycle = c;
       end
     end
     if (left_bits != 0)
       sb.fail("op reported that was never pushed, or in its own T1 cycle", $sformatf("bits %h", left_bits));
     while (oldest_seq < pushed && uq_arr[entry_index(oldest_seq)].left == 0) oldest_seq++;
-    while (freed_at.first(old_seq) && old_seq < oldest_seq - 4 * cfg.uq) freed_at.delete(old_seq);
   endfunction
 
   // COUNTERS AND OBSERVED STATE
@@ -768,7 +812,6 @@ class pn_model;
     bit [11:0] a = s.paddr;
     bit ok = (a[1:0] == 0) && (a <= REG_NSTALL);
     bit [31:0] expect_data;
-    bit exact = 1;
     if (!ok) begin
       sb.check(s.pslverr, "PSLVERR low for a bad address", $sformatf("addr %h", a));
       if (!s.pwrite) sb.check(s.prdata == 0, "read of a bad address not zero");
@@ -782,14 +825,13 @@ class pn_model;
         REG_THETA: expect_data = 32'(theta);
         REG_STATUS: begin
           bit busy = s.cycle < ready_from;
-          expect_data = {19'b0, 5'(update_level()), 7'b0, busy};
-          if (s.cycle <= sweep_first + 1 || (s.cycle >= ready_from - 1 && s.cycle <= ready_from + 1)) exact = 0;
-          if (s.cycle - last_uq_change < 8) exact = 0;
-          if (!exact) begin
-            sb.check(s.prdata[12:8] <= cfg.uq && s.prdata[31:13] == 0 && s.prdata[7:1] == 0,
-                     "STATUS out of range", $sformatf("%h", s.prdata));
-          end
+          int level = level_now;
+          expect_data = {19'b0, 5'(level), 7'b0, busy};
           if (busy) sb.hit("status_read_in_sweep");
+          if (s.cycle == ready_from - 1) sb.hit("status_read_last_sweep_cycle");
+          if (s.cycle == ready_from) sb.hit("status_read_first_after_sweep");
+          if (level > 0) sb.hit("status_read_uq_busy");
+          if (level != level_last) sb.hit("status_read_uq_changed");
         end
         REG_CONFIG: expect_data = {8'(cfg.uq_w), 8'(cfg.ring_w), 8'(cfg.log2n), 8'(cfg.h)};
         // A counter reads as it stood at the start of the access phase,
@@ -801,8 +843,8 @@ class pn_model;
           if (counter_cleared_at[k] == s.cycle - 2) sb.hit("counter_read_back_to_back_with_write");
         end
       endcase
-      if (exact) sb.check(s.prdata == expect_data, "APB read data",
-                          $sformatf("addr %h seen %h expected %h", a, s.prdata, expect_data));
+      sb.check(s.prdata == expect_data, "APB read data",
+               $sformatf("addr %h seen %h expected %h", a, s.prdata, expect_data));
       return;
     end
     case (a)

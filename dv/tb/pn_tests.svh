@@ -50,6 +50,11 @@ class pn_tests;
   endfunction
 
   task run(string name);
+    // These tests place every block themselves from the first cycle after the sweep.
+    if (name inside {"reset_held_commit", "reset_held_commit2"}) begin
+      env.fetch.stop = 1;
+      freeze();
+    end
     env.start();
     case (name)
       "smoke": smoke();
@@ -78,6 +83,10 @@ class pn_tests;
       "apb_regs": apb_regs();
       "one_block_loop": one_block_loop();
       "stale_events": stale_events();
+      "reset_held_commit": reset_held_commit(0);
+      "reset_held_commit2": reset_held_commit(1);
+      "status_sweep_end": status_sweep_end();
+      "sqa_commit": sqa_commit();
       "model_selftest": model_selftest();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
@@ -714,6 +723,217 @@ class pn_tests;
     env.proto_expected = env.backend.n_stale;
     env.sb.require("resolution_not_live", 50);
     env.sb.require("squash_after_not_live", 20);
+  endtask
+
+  // COMMITS WITHOUT A LIVE TAG
+  // The core presents a commit of tag 0 (and 1) as the block enters reset and
+  // holds it through the sweep, so it transfers in the first cycle after the
+  // sweep, when no tag is live. Later blocks reuse the rows of the branches
+  // before the reset, so any training from the held commit shows in y.
+  task reset_held_commit(bit both);
+    int        nblocks = cfg.ring - 4 < 10 ? cfg.ring - 4 : 10;
+    pn_block   blocks[$];
+    bit [1:0]  dir;
+    bit [1:0]  taken;
+    longint    s_cycle;
+    int        accepted;
+    int        quiet = cfg.ring - 3 < 20 ? cfg.ring - 3 : 20;
+    bit [31:0] v;
+
+    // Blocks of one branch in consecutive cycles
+    env.fetch.use_queue = 1;
+    env.fetch.p_valid = 100;
+    for (int k = 0; k < nblocks; k++) begin
+      pn_block b = new();
+      b.addr = {$urandom, $urandom} & 39'h7f_ffff_ffff;
+      b.slot_valid = 2'b01;
+      b.offset[0] = 4'($urandom);
+      b.offset[1] = 4'd0;
+      blocks.push_back(b);
+      env.fetch.block_q.push_back(b);
+    end
+    env.fetch.stop = 0;
+    until_live(nblocks);
+    env.fetch.stop = 1;
+    env.fetch.use_queue = 0;
+    for (int k = 0; k < nblocks; k++) begin
+      env.sb.check(blocks[k].accept_cycle == blocks[0].accept_cycle + k, "blocks not accepted in consecutive cycles",
+                   $sformatf("block %0d in %0d", k, blocks[k].accept_cycle));
+      env.sb.check(env.backend.live_q[k].tag == k, "tag after reset", $sformatf("branch %0d has tag %0d", k, env.backend.live_q[k].tag));
+    end
+    env.run(2);
+
+    // Resolution in r - 1, then the commit in r as rst_n falls. With both
+    // slots, tag 1 mispredicts, so NMISP would count a commit that trained.
+    dir = {env.backend.live_q[1].d, env.backend.live_q[0].d};
+    taken = both ? {!dir[1], dir[0]} : {1'b0, dir[0]};
+    env.backend.force_res.push_back('{0, taken[0]});
+    if (both) env.backend.force_res.push_back('{1, taken[1]});
+    env.step();
+    env.backend.hold_commit(both ? 2'b11 : 2'b01, 0, 1, taken);
+    env.step();
+    env.sb.check(env.last.res_valid == (both ? 2'b11 : 2'b01), "resolutions before the reset not driven");
+
+    // Copies of the same blocks in every cycle through reset and sweep
+    env.fetch.use_queue = 1;
+    for (int k = 0; k < 3000; k++) begin
+      pn_block b = new();
+      b.addr = blocks[k%nblocks].addr;
+      b.slot_valid = 2'b01;
+      b.offset[0] = blocks[k%nblocks].offset[0];
+      b.offset[1] = 4'd0;
+      env.fetch.block_q.push_back(b);
+    end
+    env.fetch.stop = 0;
+    env.reset_pulse(3);
+    while (env.model.in_reset_prev || env.cycle < env.model.ready_from) begin
+      env.step();
+      env.sb.check(env.backend.raw_cmt_on, "held commit transferred before the sweep ended",
+                   $sformatf("cycle %0d", env.last.cycle));
+      if (!env.last.in_reset) env.sb.check(env.last.req_valid && env.last.cmt_valid == env.backend.raw_cmt_valid,
+                                           "block or commit not presented in the sweep");
+    end
+
+    // Cycle s
+    s_cycle = env.cycle;
+    env.step();
+    env.sb.check(env.last.cycle == s_cycle && env.last.cmt_valid[0] && env.last.cmt_ready,
+                 "held commit did not transfer in the first cycle after the sweep");
+    env.sb.check(env.backend.raw_cmt_cycle == s_cycle, "held commit not dropped after its transfer");
+    env.sb.check(env.last.req_valid && env.last.req_ready, "block offered in the first cycle after the sweep not accepted");
+    env.sb.check(env.model.last_ignored_cycle == s_cycle, "held commit was not ignored");
+    accepted = env.fetch.n_accepted;
+
+    // From s + 1 blocks keep being accepted, and the counters stay clear
+    for (int k = 0; k < quiet; k++) begin
+      env.step();
+      env.sb.check(env.last.req_ready, "pn_req_ready_p0 low after the held commit",
+                   $sformatf("cycle s + %0d", env.last.cycle - s_cycle));
+    end
+    env.sb.check(env.fetch.n_accepted == accepted + quiet, "blocks refused after the held commit",
+                 $sformatf("%0d of %0d accepted", env.fetch.n_accepted - accepted, quiet));
+    env.sb.check(env.vif.rst_n === 1'b1, "rst_n low after the sweep");
+    env.apb_read(REG_NCMT, v);
+    env.sb.check(v == 0, "NCMT counted the held commit", $sformatf("%0d", v));
+    env.apb_read(REG_NMISP, v);
+    env.sb.check(v == 0, "NMISP counted the held commit", $sformatf("%0d", v));
+    env.apb_read(REG_NSTALL, v);
+
+    // Traffic on the rows of the branches before the reset, without flushes,
+    // which would hide a stuck ready
+    thaw();
+    env.backend.sqa_on = 1;
+    accepted = env.fetch.n_accepted;
+    env.run(1000);
+    env.sb.check(env.fetch.n_accepted > accepted + 200, "blocks refused in traffic after the held commit",
+                 $sformatf("%0d of 1000 accepted", env.fetch.n_accepted - accepted));
+    env.sb.require("commit_ignored_after_sweep");
+    env.sb.require("commit_presented_in_sweep", cfg.sweep_cycles);
+
+    // Outside reset: a commit of two slots with one live tag, and a commit
+    // with none
+    env.fetch.stop = 1;
+    env.fetch.use_queue = 0;
+    env.fetch.block_q.delete();
+    env.backend.sqa_on = 0;
+    env.backend.p_misp = 0;
+    env.run_until_done(5000);
+    env.run(4);
+    env.backend.resolve_on = 0;
+    env.backend.commit_on = 0;
+    env.fetch.force_q.push_back(blocks[0]);
+    env.run(6);
+    env.sb.check(env.backend.live_q.size() == 1, "one branch expected live", $sformatf("%0d", env.backend.live_q.size()));
+    if (env.backend.live_q.size() == 1) begin
+      pn_branch b = env.backend.live_q[0];
+      env.backend.force_res.push_back('{b.tag, b.d});
+      env.step();
+      env.step();
+      env.backend.hold_commit(both ? 2'b11 : 2'b01, b.tag, cfg.tag_add(b.tag, 1), {1'($urandom), b.d});
+      while (env.backend.raw_cmt_on) env.step();
+      env.run(4);
+      env.sb.check(env.model.live_count() == 0 && env.backend.live_q.size() == 0, "live branch left after its commit");
+      env.backend.hold_commit(both ? 2'b11 : 2'b01, env.model.head_tag, cfg.tag_add(env.model.head_tag, 1), 2'($urandom));
+      while (env.backend.raw_cmt_on) env.step();
+    end
+    thaw();
+    env.run(100);
+    env.sb.require("commit_ignored_no_live_tag", 2);
+    if (both) env.sb.require("commit_slot1_ignored");
+  endtask
+
+  // STATUS read with its access phase in the last sweep cycle, in the first
+  // cycle after it, and back to back across it. Then reads in training.
+  task status_sweep_end();
+    for (int k = 0; k < 3; k++) begin
+      pn_apb_op ops[$];
+      env.reset_pulse(2);
+      while (env.model.in_reset_prev || env.cycle < env.model.ready_from - (k == 1 ? 2 : 3)) env.step();
+      ops.push_back(env.apb.add(0, REG_STATUS));
+      if (k == 2) ops.push_back(env.apb.add(0, REG_STATUS));
+      while (!ops[$].done) env.step();
+      foreach (ops[n]) begin
+        longint want = env.model.ready_from - 1 + (k == 1) + 2 * n;
+        env.sb.check(ops[n].access_cycle == want, "STATUS access not in the planned cycle",
+                     $sformatf("cycle %0d, sweep ends before %0d", ops[n].access_cycle, env.model.ready_from));
+        env.sb.check(ops[n].rdata[0] == (ops[n].access_cycle < env.model.ready_from), "STATUS.SWEEP_BUSY",
+                     $sformatf("access in cycle s %0d: %h", ops[n].access_cycle - env.model.ready_from, ops[n].rdata));
+      end
+    end
+    env.sb.require("status_read_last_sweep_cycle", 2);
+    env.sb.require("status_read_first_after_sweep", 1);
+
+    // UQ_LEVEL while every commit trains
+    env.apb_write(REG_THETA, 32'h1fff);
+    env.fetch.p_valid = 100;
+    env.fetch.slot_weight = '{0, 1, 3};
+    env.backend.p_commit = 100;
+    env.backend.p_commit2 = 100;
+    env.backend.delay_max = 6;
+    env.backend.flush_on = 0;
+    for (int k = 0; k < 300; k++) begin
+      pn_apb_op ops[$];
+      repeat ($urandom_range(1, 6)) ops.push_back(pn_apb_op::make(0, REG_STATUS));
+      env.apb_burst(ops);
+      env.run($urandom_range(0, 8));
+    end
+    env.sb.require("status_read_uq_busy", 100);
+    env.sb.require("status_read_uq_changed", 50);
+    env.sb.require("uq_two_freed_one_cycle");
+  endtask
+
+  // A squash-after of the head, or of the next branch, with the commit of
+  // that branch in the same cycle
+  task sqa_commit();
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    env.backend.p_misp = 5;
+    for (int k = 0; k < 2000 && (k < 100 || env.sb.count("squash_after_commit_same_cycle") < 20 ||
+                                 env.sb.count("squash_after_commit_slot1") < 20); k++) begin
+      int n = 1 + k % 2;
+      bit ok = 1;
+      env.backend.commit_on = 0;
+      env.backend.resolve_on = 0;
+      until_live(3);
+      while (env.backend.live_q[n].resp_cycle >= env.cycle) env.step();
+      for (int i = 0; i < n; i++) begin
+        pn_branch b = env.backend.live_q[i];
+        if (!b.resolved) env.backend.force_res.push_back('{b.tag, b.d});
+      end
+      env.step();
+      env.step();
+      for (int i = 0; i < n; i++) if (i >= env.backend.live_q.size() || !env.backend.live_q[i].resolved) ok = 0;
+      if (ok) begin
+        env.backend.force_sqa_valid = 1;
+        env.backend.force_sqa_tag = env.backend.live_q[n-1].tag;
+        env.backend.force_commit = n;
+        env.step();
+      end
+      thaw();
+      env.run($urandom_range(2, 20));
+    end
+    env.sb.require("squash_after_commit_same_cycle", 20);
+    env.sb.require("squash_after_commit_slot1", 20);
   endtask
 
   // MODEL SELF-TEST
