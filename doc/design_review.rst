@@ -245,6 +245,116 @@ These cases held:
 * the rebuilding of the take-effect cycle of each op from the report,
   including an op deferred in the arrival cycle of its entry
 
+Commits without a live tag and register reads
+---------------------------------------------
+
+Two faults were found at the ports of the released design (rows C1 and C2).
+The specification change that repairs them covers commits without a live tag,
+traffic held across a reset, the read cycle of the registers, the timing of
+UQ_LEVEL, the allocation cycle, the visibility bound and the ring-room rule.
+It was reviewed the same way, from the requirements and the specification
+alone, and rows C3 to C8 are the faults found in it as first written.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 36 8 28 24
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - C1
+     - Tags 0 to 9 live, and a commit of tag 0 presented as ``rst_n`` falls
+       and held through the reset and the 256-cycle sweep. It transferred in
+       the first cycle after the sweep, moved the head and took the
+       occupancy from 0 to 127, so ``pn_req_ready_p0`` stayed low until a
+       flush, and it pushed an update built from the stale ring entry 0.
+     - serious
+     - A commit slot takes effect only when a tag is live for it (slot 0 with
+       one live, slot 1 with two), from two flags registered from the next
+       occupancy. An ignored slot moves no pointer, pushes nothing and is not
+       counted. The protocol and invariant checkers count only such slots.
+     - ``reset_held_commit``, ``reset_held_commit2``,
+       ``reset_held_commit_small``, ``trn_unit``, ``trk_unit``, and the
+       checker assertions that a commit fires only on a live tag
+   * - C2
+     - A read of STATUS with its setup phase in the last sweep cycle returned
+       SWEEP_BUSY = 1 in the first cycle in which both readies are high,
+       because read data was loaded from the registered sweep flag.
+     - minor
+     - Read data is the value that a register holds in the access cycle.
+       STATUS is formed from the next sweep flag and the next queue level.
+     - ``status_sweep_end``, ``apb_regs``, ``csr``, and the checker assertion
+       on every STATUS read
+   * - C3
+     - A resolution of a tag from before a reset, presented in a sweep cycle,
+       was ignored by the reset rules and still listed as a protocol error,
+       so a reset test with events in flight had to fail or break the
+       specification.
+     - serious
+     - Events of branches allocated before a reset are an error only once
+       the first branch after the reset is allocated.
+     - ``reset_held_events`` and the protocol checker
+   * - C4
+     - Tags 3, 4 and 5 live, and a squash-after of 3 with commits of 3 and 4
+       in one cycle. Slot 1 took effect and trained although 4 was squashed,
+       and no rule flagged it. A commit held through a flush could later
+       train a new branch on the reused tag.
+     - minor
+     - A commit of a branch younger than the winner of its cycle, or of a
+       branch squashed in an earlier cycle, is a protocol error.
+     - the protocol checker, ``flush_held_commit``
+   * - C5
+     - A commit held through the sweep: the retire-stall rule counted 256
+       stall cycles while the reset rules called the commit not counted, and
+       the register tables counted commits accepted, which includes ignored
+       ones.
+     - minor
+     - An ignored commit is not counted in NCMT or NMISP, and its sweep
+       cycles are retire stall cycles. The tables count commits that take
+       effect.
+     - ``reset_held_commit``, which reads NCMT, NMISP and NSTALL
+   * - C6
+     - 61 branches live in cycle x - 1, an acceptance and two commits there:
+       the ring-room sentence said ready falls in cycle x, while the rule
+       gives 59 + 2 <= 62 and ready high.
+     - minor
+     - The live branches are counted at the start of the cycle after the
+       acceptance.
+     - ``ring_room_31``, ``ring_room_32``, and the ring-room check in every
+       cycle of the loop-walk runs
+   * - C7
+     - A commit accepted in cycle 10 has its op reported no earlier than 12,
+       so blocks accepted in 11 and 12 must read the old weight, but the
+       visibility window allowed either value from cycle 11.
+     - minor
+     - Either value is allowed from two cycles after the T1 cycle.
+     - the exact y check of every test, which applies each op in its report
+       cycle
+   * - C8
+     - The free rule waited for "its older entry". The first update after
+       reset has none, and with UQ = 4 the entry before update 1 can already
+       hold update 4, so the rule never frees update 1.
+     - minor
+     - An entry waits for the update pushed just before it, if any.
+     - ``status_sweep_end`` and every STATUS read, which compare UQ_LEVEL
+       exactly
+
+These cases held:
+
+* commits held on one and on both slots through a reset and the sweep, and a
+  slot 1 commit with one live tag
+* a commit in the cycle of a flush, and of a redirect or squash-after of its
+  own branch
+* STATUS reads across the sweep end, and a setup phase in reset with the wait
+  state after it
+* UQ_LEVEL around a push and a free, two frees in a cycle, and a younger
+  entry that completes before an older one
+* the ring-room bound at latencies 31 and 32, also at RING = 8
+* the upper visibility bound, because an op is reported before its entry is
+  freed, and the entry is freed before the update UQ places later is pushed
+
 Pinite-ITP
 ----------
 

@@ -46,11 +46,29 @@ entry. The ones in ``pn_sum`` and ``pn_trn`` copy ``pn_sum_sr_q``,
 
 ``dv/sva/pn_bpu_proto_chk.sv`` is bound into ``pn_bpu`` and flags each protocol
 error of the interface specification (section Protocol errors) and the APB3
-handshake rules. It checks the tag, resolution and outcome of a presented
-commit slot only when a tag is live for that slot, counting the tags answered
-in the cycle, because a slot without one is ignored. A commit slot that has
-been valid without a break since reset is flagged once a branch has been
-allocated after the reset, as a commit of a branch from before the reset. ``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
+handshake rules. It follows the live tags from the responses and the events,
+and applies these rules:
+
+* A resolution or squash-after of a tag that is not live is flagged, except
+  for a tag that was live at a reset, presented before the first branch after
+  that reset is allocated. The checker keeps the tags live at a reset until
+  that allocation, also across further resets, and learns of the allocation
+  from the response in s + 2. Such a resolution is still flagged when its
+  branch was resolved before the reset.
+* The tag, resolution and outcome of a presented commit slot are checked only
+  when a tag is live for that slot, counting the tags answered in the cycle,
+  because a slot without one is ignored.
+* A commit slot younger than the winner of a redirect of the same cycle is
+  flagged, whether or not it transfers. A flush has no winner, because it
+  wins over the redirect.
+* A commit slot that has been valid without a break since reset is flagged
+  once a branch has been allocated after the reset, as a commit of a branch
+  from before the reset.
+* A commit slot presented with ready low in a flush cycle, or younger than
+  the redirect winner, names a squashed branch. It is flagged in every later
+  cycle in which it is still valid without a break, a transfer included.
+
+``dv/tb/tb.f`` also lists the unit checkers of ``dv/sva``, so
 their assertions run in all top-level tests. ``dv/sva/pn_bpu_inv_chk.sv`` is
 bound into ``pn_bpu`` as well and checks the invariants of the whole block
 against a shadow (see Formal), so the top-level tests also run the properties
@@ -199,8 +217,11 @@ retires in order up to two a cycle once resolved, holding commit valid through
 a low ready. Directed tests use ``force_res``, ``force_sqa_valid``,
 ``force_flush``, ``force_commit`` and ``stale_tag``. An action whose branch was
 squashed meanwhile is dropped and counted. ``hold_commit`` drives a given
-commit in every cycle, through a reset too, until it transfers outside reset.
-The back end retires only the slots that have a live branch.
+commit in every cycle, through a reset too, until it transfers outside reset,
+or up to the cycle ``raw_cmt_until`` when that is set. ``hold_events`` drives
+given resolutions and a given squash-after in the same way up to a given cycle
+(``raw_evt_until``), whatever the live branches are. The back end retires only
+the slots that have a live branch.
 
 ``pn_apb_driver`` runs its queue of transfers in order and starts the next
 setup phase in the cycle after an access phase, so transfers queued together
@@ -220,7 +241,10 @@ processed. ``read_all_registers`` reads the eight registers back to back.
 Tests
 -----
 
-``make test`` runs the tests of ``dv/mk/*.mk``, 74 in all. A test passes when
+``make test`` runs the tests of ``dv/mk/*.mk``, 80 of them for Pinite-BPU
+(the others are listed in the verification notes of Pinite-ITP and
+Pinite-MDP). Two of the 80 are known failing, as the README lists, and do not
+fail the step. A test passes when
 its command exits 0 and its log holds a line starting ``TEST PASSED:``, within
 a wall-clock limit (``TEST_TIMEOUT``, 600 s, unless the test sets its own).
 
@@ -293,7 +317,8 @@ apb_regs                reset values in the sweep, read and write, reserved     
 one_block_loop          eight rounds of a one-block loop after other rows were    none (at least 300 updates pushed
                         trained                                                   in each round)
 stale_events            resolutions and squash-afters of tags that are not        resolution_not_live,
-                        live, also in the sweep, which the checker must flag      squash_after_not_live
+                        live, also in the sweep on tags that were not live at     squash_after_not_live
+                        the reset, which the checker must flag
 reset_held_commit       ten one-slot blocks, tag 0 resolved, its commit           commit_ignored_after_sweep,
                         presented as rst_n falls and held through the sweep with  commit_presented_in_sweep,
                         a block in every cycle. It transfers in the first cycle   commit_ignored_no_live_tag
@@ -311,6 +336,18 @@ status_sweep_end        STATUS read with the access in the last sweep cycle, in 
                                                                                   uq_two_freed_one_cycle
 sqa_commit              a squash-after and the commit of its branch in one        squash_after_commit_same_cycle,
                         cycle, on slot 0 and on slot 1                            squash_after_commit_slot1
+reset_held_events       random traffic, then branches left unresolved. Two        commit_presented_in_sweep,
+                        resolutions and a squash-after of live tags and the       commit_ignored_after_sweep
+                        commit of the two oldest, resolved in r - 1, are
+                        presented as rst_n falls for three cycles and held
+                        through the sweep and cycles s and s + 1, with a block
+                        in every cycle. They must all be ignored with no
+                        protocol error, the first block must be answered with
+                        tag 0 in s + 2, NCMT and NMISP must read zero, and
+                        random traffic follows
+flush_held_commit       every commit trains, and a flush falls in a retire        flush_commit_not_ready (20),
+                        stall cycle. The commit presented with ready low is       flush_update_queue_full
+                        squashed and must be dropped in the next cycle
 model_selftest          hand-worked cases of the model at H = 3                   none (exact values)
 ======================  ========================================================  =================================
 
@@ -563,7 +600,10 @@ proof    property                                        depth  unbounded       
 =======  ==============================================  =====  ==============  ========
 trn      update queue bound and credits, op stage order  20     by hand, open   79 s
          and data, every op taken once, queue level
-         equal to freeing by take effect
+         equal to freeing by take effect and its next
+         value one cycle ahead, commit slots fire only
+         on a live tag (flags driven from an occupancy
+         model)
 sum      y, d, both candidates of both slots and the     8      proved (4 s)    4 s
          state after the edge follow the recurrence
          from the base, which is the checkpoint after a
@@ -572,7 +612,8 @@ trk      the checkpoint read for a redirect winner is    16     by hand, open   
          the word written at allocation (the flipped
          state, or the kept state for a squash-after of
          an entry whose flag is clear), occupancy at
-         most RING, head and next tag as specified
+         most RING, head and next tag as specified,
+         live flags equal to the occupancy model
 wgt      a tracked weight read by a block or written     6      by hand, open   281 s
          back equals its value with every op applied
          as one saturating step in the cycle the take
@@ -587,7 +628,9 @@ rcv      the oldest mispredicting live resolution or     8      proved (1 s)    
 csr      every counter read returns the events of the    12     proved (42 s)   20 s
          earlier cycles since the last write, modulo
          2^32, a write winning over an event of its
-         cycle, with PSLVERR low
+         cycle, with PSLVERR low, and a STATUS read
+         returns the sweep flag and queue level of its
+         access cycle
 =======  ==============================================  =====  ==============  ========
 
 The times are wall-clock times from one ``make -j3 formal`` run, which took 7

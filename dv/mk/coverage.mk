@@ -77,6 +77,7 @@ COV_RUNS := \
   top:redirect_train_row:18 top:squash_after:19 top:uq_full:20 top:ctrl_midtraffic:21 \
   top:reset_midtraffic:22 top:apb_regs:23 top:one_block_loop:31 top:stale_events:32 \
   top:reset_held_commit:34 top:reset_held_commit2:35 top:status_sweep_end:36 top:sqa_commit:37 \
+  top:reset_held_events:39 top:flush_held_commit:40 \
   top_small:random_mix:26 top_small:random_recovery:27 top_small:ring_full_redirect:28 \
   top_small:uq_full:29 top_small:dual_misp:30 top_small:reset_held_commit:38 \
   csr:csr:1 csr:csr_random_start:7 csr_small:csr:3

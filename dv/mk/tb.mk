@@ -74,3 +74,7 @@ TESTS += sqa_commit
 sqa_commit_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 37 +TEST=sqa_commit
 TESTS += reset_held_commit_small
 reset_held_commit_small_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 38 $(addprefix -G,$(SMALL_TOP)) +TEST=reset_held_commit
+TESTS += reset_held_events
+reset_held_events_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 39 +TEST=reset_held_events
+TESTS += flush_held_commit
+flush_held_commit_CMD = $(SIM) -f dv/tb/tb.f --top tb_top --seed 40 +TEST=flush_held_commit

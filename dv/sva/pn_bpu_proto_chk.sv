@@ -47,6 +47,8 @@ module pn_bpu_proto_chk #(
   bit          direction[RING];
   bit [   1:0] held_q;  // commit slots valid without a break since reset
   bit          allocated_q;  // a branch allocated since the last reset
+  bit          before_reset[RING];  // live at a reset, none allocated since
+  bit [   1:0] squashed_q;  // commit slots held from the cycle that squashed them
 
   function automatic void violation(string what);
     pn_obs_pkg::proto_errors++;
@@ -60,9 +62,13 @@ module pn_bpu_proto_chk #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      // Branches live at a reset stay nameable until the first allocation
+      // after it, also across further resets before that allocation.
+      if (allocated_q) for (int t = 0; t < RING; t++) before_reset[t] <= age_of(t) >= 0;
       head        <= 0;
       occ         <= 0;
       held_q      <= pn_cmt_valid;
+      squashed_q  <= 2'b00;
       allocated_q <= 1'b0;
     end else begin : track
       int          winner;
@@ -71,11 +77,23 @@ module pn_bpu_proto_chk #(
       int unsigned new_head;
       int unsigned new_occ;
       bit          flushed;
+      bit          stale_window;
       bit [1:0]    held;
+      bit [1:0]    squashed;
+      bit [1:0]    squashed_now;
       winner = RING;
       pn_obs_pkg::proto_checks++;
 
+      // Tags answered this cycle were allocated at the last edge, so they are
+      // live for the commit rule although no event may name them yet.
+      live = occ;
+      if (pn_rsp_valid_p2) live += pn_rsp_slot_valid_p2[0] + pn_rsp_slot_valid_p2[1];
+      stale_window = !allocated_q && live == 0;
+
       // Resolutions and squash-afters
+      // Before the first allocation after a reset, events of the branches
+      // live at the reset are ignored. Their resolved flags survive the reset,
+      // so a branch resolved before it cannot be resolved again.
       if (&pn_res_valid && pn_res_tag[0+:RING_W] == pn_res_tag[RING_W+:RING_W])
         violation("two resolutions of one tag in one cycle");
       for (int p = 0; p < 2; p++) begin
@@ -84,7 +102,9 @@ module pn_bpu_proto_chk #(
         if (!pn_res_valid[p]) continue;
         tag = pn_res_tag[p*RING_W+:RING_W];
         age = age_of(tag);
-        if (age < 0) violation($sformatf("resolution of tag %0d that is not live", tag));
+        if (age < 0 && stale_window && before_reset[tag]) begin
+          if (resolved[tag]) violation($sformatf("second resolution of tag %0d from before the reset", tag));
+        end else if (age < 0) violation($sformatf("resolution of tag %0d that is not live", tag));
         else if (resolved[tag]) violation($sformatf("second resolution of tag %0d", tag));
         else begin
           resolved[tag] = 1'b1;
@@ -95,17 +115,16 @@ module pn_bpu_proto_chk #(
       if (pn_sqa_valid) begin
         int age;
         age = age_of(pn_sqa_tag);
-        if (age < 0) violation($sformatf("squash-after of tag %0d that is not live", pn_sqa_tag));
-        else if (age < winner) winner = age;
+        if (age < 0 && !(stale_window && before_reset[pn_sqa_tag]))
+          violation($sformatf("squash-after of tag %0d that is not live", pn_sqa_tag));
+        else if (age >= 0 && age < winner) winner = age;
       end
+      if (pn_flush) winner = RING;
 
       // Commit slots
-      // Tags answered this cycle were allocated at the last edge, so they are
-      // live for the commit rule although no event may name them yet. A slot
-      // with no live tag is ignored and breaks no rule.
-      live = occ;
-      if (pn_rsp_valid_p2) live += pn_rsp_slot_valid_p2[0] + pn_rsp_slot_valid_p2[1];
+      // A slot with no live tag is ignored and breaks no rule here.
       ncmt = 0;
+      squashed_now = 2'b00;
       if (pn_cmt_valid[1] && !pn_cmt_valid[0]) violation("commit on slot 1 without slot 0");
       for (int k = 0; k < 2; k++) begin
         int unsigned tag;
@@ -114,9 +133,12 @@ module pn_bpu_proto_chk #(
         tag = pn_cmt_tag[k*RING_W+:RING_W];
         age = (tag - head) & (RING - 1);
         if (age != k) violation($sformatf("commit slot %0d of tag %0d, not the oldest live", k, tag));
+        else if (age > winner)
+          violation($sformatf("commit of tag %0d, younger than the redirect winner of its cycle", tag));
         else if (age >= occ || !resolved[tag]) violation($sformatf("commit of tag %0d before its resolution", tag));
         else if (outcome[tag] != pn_cmt_taken[k])
           violation($sformatf("commit outcome of tag %0d differs from its resolution", tag));
+        if (!pn_cmt_ready && (pn_flush || age > winner)) squashed_now[k] = 1'b1;
         if (pn_cmt_ready && pn_cmt_valid[0]) ncmt = k + 1;
       end
 
@@ -129,6 +151,14 @@ module pn_bpu_proto_chk #(
         violation("commit held from before the reset still presented after the first allocation");
       held_q      <= held;
       allocated_q <= allocated_q || live > 0;
+
+      // Commit held past the cycle that squashed its branch
+      // A slot that a flush or a redirect squashed while ready was low names
+      // that branch while it stays valid. A later transfer does not end it,
+      // because the slot was already in error in the cycle after the squash.
+      squashed = squashed_q & pn_cmt_valid;
+      if (squashed != 2'b00) violation("commit of a branch squashed by a flush or redirect in an earlier cycle");
+      squashed_q <= squashed_now | squashed;
 
       // Join, squash, then retire
       new_occ = occ;

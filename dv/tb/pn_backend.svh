@@ -45,12 +45,24 @@ class pn_backend;
 
   // RAW COMMIT
   // Driven in every cycle, through a reset too, until it transfers outside
-  // reset, whatever the live branches are.
+  // reset, or up to raw_cmt_until when that is set, whatever the live
+  // branches are.
   bit             raw_cmt_on;
   bit [1:0]       raw_cmt_valid;
   int             raw_cmt_tag[2];
   bit [1:0]       raw_cmt_taken;
-  longint         raw_cmt_cycle = -1;   // cycle it transferred
+  longint         raw_cmt_until = -1;
+  longint         raw_cmt_cycle = -1;   // cycle it first transferred
+
+  // RAW RESOLUTIONS AND SQUASH-AFTER
+  // Driven in every cycle up to raw_evt_until, through a reset too, whatever
+  // the live branches are.
+  bit [1:0]       raw_res_valid;
+  int             raw_res_tag[2];
+  bit [1:0]       raw_res_taken;
+  bit             raw_sqa_valid;
+  int             raw_sqa_tag;
+  longint         raw_evt_until = -1;
 
   pn_branch       live_q[$];
   bit             cmt_pending;
@@ -143,11 +155,12 @@ class pn_backend;
     if (s.cmt_valid[0] && s.cmt_ready) begin
       ncmt = s.cmt_valid[1] ? 2 : 1;
       if (raw_cmt_on) begin
-        raw_cmt_on = 0;
-        raw_cmt_cycle = s.cycle;
+        if (raw_cmt_cycle < 0) raw_cmt_cycle = s.cycle;
+        if (raw_cmt_until < 0) raw_cmt_on = 0;
       end
       if (ncmt > live_q.size()) ncmt = live_q.size();
     end
+    if (raw_cmt_on && raw_cmt_until >= 0 && s.cycle >= raw_cmt_until) raw_cmt_on = 0;
     if (ncmt > 0) begin
       last_commit_cycle = s.cycle;
       for (int k = 0; k < ncmt && k < live_q.size(); k++)
@@ -265,6 +278,13 @@ class pn_backend;
       d.cmt_taken = raw_cmt_taken;
       cmt_pending = 0;
     end
+    if (c <= raw_evt_until) begin
+      d.res_valid = raw_res_valid;
+      for (int k = 0; k < 2; k++) d.res_tag[k] = 6'(raw_res_tag[k]);
+      d.res_taken = raw_res_taken;
+      d.sqa_valid = raw_sqa_valid;
+      d.sqa_tag = 6'(raw_sqa_tag);
+    end
   endfunction
 
   function void hold_commit(bit [1:0] valid, int tag0, int tag1, bit [1:0] taken);
@@ -273,6 +293,18 @@ class pn_backend;
     raw_cmt_tag[0] = tag0;
     raw_cmt_tag[1] = tag1;
     raw_cmt_taken = taken;
+    raw_cmt_until = -1;
     raw_cmt_cycle = -1;
+  endfunction
+
+  function void hold_events(bit [1:0] res_valid, int res_tag0, int res_tag1, bit [1:0] res_taken, bit sqa_valid,
+                            int sqa_tag, longint last_cycle);
+    raw_res_valid = res_valid;
+    raw_res_tag[0] = res_tag0;
+    raw_res_tag[1] = res_tag1;
+    raw_res_taken = res_taken;
+    raw_sqa_valid = sqa_valid;
+    raw_sqa_tag = sqa_tag;
+    raw_evt_until = last_cycle;
   endfunction
 endclass

@@ -87,6 +87,8 @@ class pn_tests;
       "reset_held_commit2": reset_held_commit(1);
       "status_sweep_end": status_sweep_end();
       "sqa_commit": sqa_commit();
+      "reset_held_events": reset_held_events();
+      "flush_held_commit": flush_held_commit();
       "model_selftest": model_selftest();
       default: $fatal(1, "TEST FAILED: unknown test %s", name);
     endcase
@@ -697,6 +699,7 @@ class pn_tests;
   // Events on tags that are not live must be ignored, and the protocol
   // checker must flag exactly these.
   task stale_events();
+    bit before_reset[int];
     pn_obs_pkg::proto_quiet = 1;
     for (int k = 0; k < 200; k++) begin
       int live;
@@ -708,12 +711,16 @@ class pn_tests;
       env.backend.stale_sqa = k % 3 == 0;
       env.step();
     end
-    // Stale events in the sweep
+    // Stale events in the sweep, on tags that were not live at the reset,
+    // because those of live branches may still be presented then
     env.run(5);
+    foreach (env.backend.live_q[i]) before_reset[env.backend.live_q[i].tag] = 1;
     env.reset_pulse(2);
     while (env.cycle < env.model.ready_from - 4 || env.model.in_reset_prev) begin
-      if (env.cycle % 3 == 0) begin
-        env.backend.stale_tag = $urandom_range(0, cfg.ring - 1);
+      if (env.cycle % 3 == 0 && before_reset.size() < cfg.ring) begin
+        int tag;
+        do tag = $urandom_range(0, cfg.ring - 1); while (before_reset.exists(tag));
+        env.backend.stale_tag = tag;
         env.backend.stale_sqa = $urandom_range(0, 1);
       end
       env.step();
@@ -934,6 +941,140 @@ class pn_tests;
     end
     env.sb.require("squash_after_commit_same_cycle", 20);
     env.sb.require("squash_after_commit_slot1", 20);
+  endtask
+
+  // EVENTS HELD ACROSS A RESET
+  // With branches live, the core presents two resolutions, a squash-after and
+  // a two-slot commit of branches from before the reset as rst_n falls, and
+  // holds them through the reset and the sweep up to cycle s + 1. The first
+  // block after the sweep is accepted in s, so its branch is allocated at the
+  // end of s + 1 and every held event must be ignored.
+  task reset_held_events();
+    pn_branch  older[2];
+    int        unresolved[$];
+    int        sqa_tag;
+    bit [1:0]  res_taken;
+    int        res_seen;
+    int        sqa_seen;
+    longint    s_cycle;
+    bit [31:0] v;
+
+    // Random traffic, then branches left unresolved while the resolved ones
+    // retire
+    env.run(2000);
+    freeze();
+    env.backend.commit_on = 1;
+    env.fetch.p_valid = 100;
+    env.fetch.slot_weight = '{0, 1, 1};
+    for (int n = 0; unresolved.size() < 4; n++) begin
+      if (n > 2000) $fatal(1, "TEST FAILED: fewer than four unresolved branches live");
+      env.step();
+      unresolved.delete();
+      for (int i = 2; i < env.backend.live_q.size(); i++)
+        if (!env.backend.live_q[i].resolved && env.backend.live_q[i].resp_cycle < env.cycle - 1)
+          unresolved.push_back(env.backend.live_q[i].tag);
+    end
+    env.backend.commit_on = 0;
+    env.run(2);
+    unresolved.shuffle();
+    sqa_tag = env.backend.live_q[$urandom_range(0, env.backend.live_q.size() - 1)].tag;
+    res_taken = 2'($urandom);
+
+    // The two oldest resolve as predicted in r - 1 and commit in r
+    for (int i = 0; i < 2; i++) begin
+      older[i] = env.backend.live_q[i];
+      if (!older[i].resolved) env.backend.force_res.push_back('{older[i].tag, older[i].d});
+    end
+    env.step();
+    env.backend.hold_commit(2'b11, older[0].tag, older[1].tag, {older[1].outcome, older[0].outcome});
+    env.backend.hold_events(2'b11, unresolved[0], unresolved[1], res_taken, 1, sqa_tag, env.cycle + 100000);
+    env.step();
+    env.sb.check(older[0].resolved && older[1].resolved && env.backend.live_q.size() >= 6,
+                 "the two oldest branches did not resolve before the reset");
+
+    // Reset of three cycles, then the sweep
+    env.reset_pulse(3);
+    while (env.model.in_reset_prev || env.cycle < env.model.ready_from) begin
+      env.step();
+      env.sb.check(env.last.res_valid == 2'b11 && env.last.sqa_valid && env.last.cmt_valid == 2'b11,
+                   "held events not presented", $sformatf("cycle %0d", env.last.cycle));
+      if (!env.last.in_reset)
+        env.sb.check(env.last.req_valid, "no block offered in the sweep", $sformatf("cycle %0d", env.last.cycle));
+    end
+
+    // Cycles s and s + 1
+    s_cycle = env.cycle;
+    env.backend.raw_evt_until = s_cycle + 1;
+    env.backend.raw_cmt_until = s_cycle + 1;
+    res_seen = env.sb.count("resolution_not_live");
+    sqa_seen = env.sb.count("squash_after_not_live");
+    for (int k = 0; k < 2; k++) begin
+      env.step();
+      env.sb.check(env.last.res_valid == 2'b11 && env.last.sqa_valid && env.last.cmt_valid == 2'b11 &&
+                   env.last.cmt_ready, "held events not presented after the sweep",
+                   $sformatf("cycle s + %0d", k));
+      env.sb.check(env.model.last_ignored_cycle == s_cycle + k, "held commit was not ignored",
+                   $sformatf("cycle s + %0d", k));
+      if (k == 0) env.sb.check(env.last.req_valid && env.last.req_ready, "first block after the sweep not accepted in s");
+    end
+    env.sb.check(env.sb.count("resolution_not_live") == res_seen + 4, "resolutions after the sweep not ignored",
+                 $sformatf("%0d of 4", env.sb.count("resolution_not_live") - res_seen));
+    env.sb.check(env.sb.count("squash_after_not_live") == sqa_seen + 2, "squash-afters after the sweep not ignored",
+                 $sformatf("%0d of 2", env.sb.count("squash_after_not_live") - sqa_seen));
+
+    // Cycle s + 2: the first branch answered with tag 0, the events gone
+    env.step();
+    env.sb.check(env.last.res_valid == 2'b00 && !env.last.sqa_valid && env.last.cmt_valid == 2'b00,
+                 "held events still presented in s + 2");
+    env.sb.check(env.last.rsp_valid && env.last.rsp_slot_valid[0] && env.last.rsp_tag[0] == 0,
+                 "first block after the sweep not answered with tag 0 in s + 2");
+    env.apb_read(REG_NCMT, v);
+    env.sb.check(v == 0, "NCMT counted a held commit", $sformatf("%0d", v));
+    env.apb_read(REG_NMISP, v);
+    env.sb.check(v == 0, "NMISP counted a held commit", $sformatf("%0d", v));
+
+    // Random traffic on
+    thaw();
+    env.backend.sqa_on = 1;
+    env.backend.flush_on = 1;
+    env.fetch.p_valid = 85;
+    env.fetch.slot_weight = '{15, 50, 35};
+    env.run(3000);
+    env.sb.require("commit_presented_in_sweep", cfg.sweep_cycles);
+    env.sb.require("commit_ignored_after_sweep");
+  endtask
+
+  // COMMIT HELD IN A FLUSH CYCLE
+  // A commit presented with ready low in a flush cycle is squashed with its
+  // branch, and the core drops it in the next cycle.
+  task flush_held_commit();
+    int guard = 0;
+    env.apb_write(REG_THETA, 32'h1fff);
+    env.backend.sqa_on = 0;
+    env.backend.flush_on = 0;
+    env.backend.p_misp = 0;
+    env.backend.delay_max = 4;
+    env.backend.p_commit = 100;
+    env.backend.p_commit2 = 100;
+    env.backend.p_hold = 100;
+    env.fetch.p_valid = 100;
+    env.fetch.slot_weight = '{0, 0, 1};
+    env.fetch.new_hot_pool(64);
+    while (env.sb.count("flush_commit_not_ready") < 20) begin
+      if (++guard > 100000) $fatal(1, "TEST FAILED: no flush met a retire stall");
+      env.step();
+      if (!(env.last.cmt_valid[0] && !env.last.cmt_ready)) continue;
+
+      // The flush falls two cycles after the stall seen, which a stall
+      // usually outlasts
+      env.backend.force_flush = 1;
+      env.run(2);
+      if (!(env.last.flush && env.last.cmt_valid[0] && !env.last.cmt_ready)) continue;
+      env.sb.hit("flush_commit_not_ready");
+      env.step();
+      env.sb.check(env.last.cmt_valid == 2'b00, "commit still presented after the flush that squashed it");
+    end
+    env.sb.require("flush_update_queue_full");
   endtask
 
   // MODEL SELF-TEST

@@ -48,8 +48,9 @@ eight-wide RV64 core. It implements the fast path-based neural predictor of
 
 - 32 KiB of 8-bit weights, h = 31, 1,024 rows, in 32 independently addressed
   banks of four single-port sub-banks each.
-- One fetch block accepted every cycle, two conditional-branch slots a block,
-  answered two cycles later with the direction, y and a tag per slot.
+- One fetch block accepted every cycle while the ring has room, two
+  conditional-branch slots a block, answered two cycles later with the
+  direction, y and a tag per slot.
 - Speculative partial sums SR with candidate adders for both directions, so
   the recurrence closes in one cycle and slot 1 chains on slot 0.
 - 64 branches in flight in a ring with one-cycle recovery from a misprediction
@@ -94,8 +95,9 @@ described in `tools/README.rst`.
 | `make pnr` | synthesis, layout at both corners, sign-off report, equivalence of the routed netlist and gate-level runs, of Pinite-BPU at H = 7 and of Pinite-ITP and Pinite-MDP whole at full size (`make pnr_itp` and `make pnr_mdp` alone, outside CI) |
 | `make model` | the two Murphi protocol models of Pinite-MDP, checked with Rumur from the Debian package `rumur` (outside CI) |
 | `make lane_sweep`, `make lane_cells` | retire stalls and weight-store cells at four lane sizes (outside CI) |
-| `make traces` | the program, threshold, throughput, indirect-branch and memory traces, into `build/traces` |
+| `make traces` | the program, threshold, throughput, loop-walk, indirect-branch and memory traces, into `build/traces` |
 | `make seeds` | the random tests on many seeds (outside CI) |
+| `make walk_spread` | refused cycles of the random loop walk on four seeds (outside CI) |
 
 The RV64 programs are traced with QEMU user mode (`qemu-riscv64`), because
 Spike is not served by the package registries we build from. The programs are
@@ -110,14 +112,16 @@ response, on traces that make generates (`doc/workloads.rst`).
 
 | target | requirement | measured | make target |
 |---|---|---|---|
-| Throughput | one block a cycle, no stall, 200,000 branches, 30% two-branch blocks, no redirects | 153,847 blocks in 153,847 cycles, 0 refused, with enable set (1.00 answered branches a block) and with enable clear (1.30) | `make targets` (throughput, throughput_disabled) |
+| Throughput | one block a cycle, no stall, 200,000 branches, 30% two-branch blocks, no redirects | missed. On a loop walk of 200,000 branches with two-branch blocks placed at random (30.05% of 153,786 blocks), enable clear (1.30 answered branches a block) and every branch committed 45 cycles after acceptance, 2,328 cycles refuse a block (1.49%). The same trace refuses none at a 38-cycle latency, and the ring-room rule refuses none at 31 cycles or less with every block holding two branches (see known issues) | `make targets` (walk_random), `make test` (walk_random_cut_38, ring_room_31, ring_room_32) |
+| Throughput, even spread | the throughput target on a trace with exactly three two-branch blocks in every ten, 40 cycles from acceptance to commit | 153,847 blocks in 153,847 cycles, 0 refused, with enable set (1.00 answered branches a block) and with enable clear (1.30) | `make targets` (throughput, throughput_disabled) |
 | Throughput with training | the throughput and retire-stall targets applied with every commit training, two commits a cycle, 1.3 answered branches a block | missed on the first 20,000 branches (1.19 answered a block, 2,591 refused cycles, retire stalls in 36% of cycles) and on the full 200,000 branches (1.00 answered a block as slot 0 turns taken, 78 refused cycles, retire stalls in 0.21% of cycles), see known issues | `make targets` (throughput_train_cut, throughput_train) |
+| Throughput while new loops warm up | the throughput and retire-stall targets with enable set and THETA 73, on a loop walk with two-branch blocks spread evenly, 40 cycles from acceptance to commit | missed. 188 refused cycles and retire stalls in 0.72% of cycles over 153,847 blocks, all of them in the first 20,000 blocks (5.3% retire stalls there), see known issues | `make targets` (walk_train), `make test` (walk_train_cut) |
 | Recovery | no added bubble on any redirect | 0 bubbles in 49,176 redirects on the five program traces (the last redirect of each trace has no block left to offer), and in every top-level test | `make targets`, `make test` |
 | Retire stalls | under 1% of cycles, two commits a cycle | sort 0.000%, hash 0.000%, interp 0.000%, matrix 0.002%, lz 0.001% | `make targets` (target_*) |
 | Accuracy | at least 97% after a 10,000-branch warm-up | 98.81%, 98.92%, 98.75% on three threshold traces | `make targets` (threshold_*) |
-| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with the 250 ps setup margin and 31 ps beyond it, so every path keeps at least 281 ps. The worst path runs from `pn_res_tag` to `pn_req_ready_p0` | `make synth` |
-| Size | | 192,231 cells, 24,335 registers, 128 fakeram_512x8 and 56 fakeregfile_32x46 in 52,329 um2. The weight store synthesized alone has 132,887 cells (about 4,150 a lane) | `make synth`, `make lane_cells` |
-| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46) with 55,149 cells after synthesis and 63,506 after layout plus 48 macros, in 52.6% of a 29,229 um2 core. 65,228 of 65,228 nets routed, 0 DRC violations, setup slack 156 ps (WC) and 613 ps (BC), hold slack 72 ps (WC) and 34 ps (BC) | `make pnr` |
+| Clock | 400 MHz, ASAP7 slow corner | met by the synthesis layout estimate with the 250 ps setup margin and 29 ps beyond it, so every path keeps at least 279 ps. The worst path runs from `pn_res_tag` through the redirect term of request ready into the cover register of a lane | `make synth` |
+| Size | | 192,212 cells, 24,337 registers, 128 fakeram_512x8 and 56 fakeregfile_32x46 in 52,357 um2. The weight store synthesized alone has 133,102 cells (about 4,160 a lane) | `make synth`, `make lane_cells` |
+| Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46) with 54,842 cells after synthesis and 62,164 after layout plus 48 macros, in 52.4% of a 29,146 um2 core. 63,874 of 63,874 nets routed, 0 DRC violations, setup slack 167 ps (WC) and 634 ps (BC), hold slack 74 ps (WC) and 34 ps (BC) | `make pnr` |
 | Equivalence | routed netlist equal to the RTL | proved at H = 7, without the control rule of the checker (see known issues) | `make pnr` |
 | Gate level | one top-level test, with the control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
 | Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,091 of 22,136), with every unit at 99.6% or more | `make coverage` |
@@ -351,10 +355,26 @@ come first.
   two-branch blocks back to taken, so the full 200,000-branch training run
   (throughput_train, which fails) no longer carries 1.3 answered branches a
   block.
-- Request ready stays high at a 45-cycle mean commit latency only when
-  two-branch blocks are spread evenly. Runs of two-branch blocks fill the ring,
-  and lz, with two branches in 84% of its blocks, sees about 2,000 refused
-  cycles.
+- The throughput target is missed on traces of the kind it names. With
+  two-branch blocks placed at random over 30% of the blocks and every branch
+  committed 45 cycles after its block is accepted, 1.3 branches a block keep
+  about 57 of the 64 ring entries live, and clusters of two-branch blocks
+  pass the ring-room limit of the specification: 2,328 refused cycles over
+  the 200,000-branch loop walk (`make targets`, walk_random) and 340 over its
+  first 20,000 blocks (walk_random_cut, a known failing CI test; 287 to 340
+  on seeds 1 to 4, `make walk_spread`). No block is refused on that trace at
+  a latency of 38 cycles or less, nor on any trace at 31 or less. The ring
+  size is the requirement's, so a fix needs a shorter commit latency in the
+  core. lz, with two branches in 84% of its blocks, sees about 2,000 refused
+  cycles for the same reason. The evenly spread throughput trace, which
+  reported the target met before, is kept as a test of that case.
+- Training while a new loop warms up stalls retire and then fetch. On the
+  loop walk with two-branch blocks spread evenly, enable set, THETA 73 and a
+  40-cycle commit latency, nearly every commit of a new loop trains while its
+  branches have abs(y) <= 73, the update queue fills and retire stalls. The
+  first 20,000 blocks see 188 refused cycles and retire stalls in 5.3% of
+  cycles (walk_train_cut, a known failing CI test), and the full trace 188
+  and 0.72% (`make targets`, walk_train).
 - The program traces come from QEMU user mode, not Spike, because the package
   registries do not serve Spike. CI runs the first 20,000 branches of each
   program trace, and `make targets` runs them in full.
@@ -362,7 +382,7 @@ come first.
   At full size, timing is the synthesis layout estimate, and hold is not timed.
 - The 250 ps setup margin of `make synth` is a setup uncertainty in synthesis
   only. `make pnr` times the plain clock, and its worst WC setup slack is
-  156 ps.
+  167 ps.
 - The equivalence proofs of `make pnr` run without the control rule of the
   checker, for every block, which stops without an answer at the reset synchronizer, so
   glitches on clocks and clears are not looked for. The sign-off report checks
@@ -376,9 +396,6 @@ come first.
   cycle after their last op took effect. The testbench requires ready high
   only with one cycle of slack, because the specification states only when it
   must be low.
-- STATUS.UQ_LEVEL has no timing in the specification. It follows the freeing
-  of update entries, which lags the take-effect report by a few cycles, and
-  the testbench compares it exactly only after eight quiet cycles.
 - The mutant M16 is proved equivalent with SymbiYosys at the small size
   (h = 3, n = 8), not with eqy.
 - The whole-block proofs are bounded at 13 to 15 cycles from reset and reset
