@@ -126,7 +126,7 @@ response, on traces that make generates (`doc/workloads.rst`).
 | Gate level | one top-level test, with the control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
 | Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,091 of 22,136), with every unit at 99.6% or more | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
-| Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue, for SR and SG after every recovery and each op taking effect once. Weight reads against a shadow table and saturation from any weight at 15 and 14 cycles, which reach the first read of a trained weight. The recovery winner select and the register counters, with the wrap at 2^32, proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
+| Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue, for SR and SG after every recovery and each op taking effect once. Weight reads against a shadow table and saturation from any weight at 15 and 14 cycles, which reach the first read of a trained weight. The recovery winner select, the register counters with the wrap at 2^32 and the STATUS read data proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
 
 Mispredictions per thousand branches on the program traces, beside a gshare
 model with 2^14 two-bit counters and 14 bits of history, are given for
