@@ -557,7 +557,7 @@ exclusions:
 =====================  ================  ================  =====================
 unit                   lines             branches          toggles
 =====================  ================  ================  =====================
-``rtl/pn_bpu.v``       none              none              1354/1354 (100 %)
+``rtl/pn_bpu.v``       none              none              1360/1360 (100 %)
 ``rtl/pn_csr.v``       15/15 (100 %)     20/20 (100 %)     180/180 (100 %)
 ``rtl/pn_ram_1r1w.v``  1/1 (100 %)       4/4 (100 %)       6/6 (100 %)
 ``rtl/pn_ram_sp.v``    1/1 (100 %)       4/4 (100 %)       38/38 (100 %)
@@ -565,11 +565,11 @@ unit                   lines             branches          toggles
 ``rtl/pn_req.v``       9/9 (100 %)       12/12 (100 %)     104/104 (100 %)
 ``rtl/pn_rst_sync.v``  1/1 (100 %)       2/2 (100 %)       10/10 (100 %)
 ``rtl/pn_sum.v``       22/22 (100 %)     6/6 (100 %)       1108/1108 (100 %)
-``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)     1390/1390 (100 %)
-``rtl/pn_trn.v``       12/12 (100 %)     42/42 (100 %)     13034/13070 (99.7 %)
-``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)       1260/1260 (100 %)
+``rtl/pn_trk.v``       30/30 (100 %)     42/42 (100 %)     1398/1398 (100 %)
+``rtl/pn_trn.v``       12/12 (100 %)     42/42 (100 %)     13028/13064 (99.7 %)
+``rtl/pn_wgt.v``       4/4 (100 %)       4/4 (100 %)       1262/1262 (100 %)
 ``rtl/pn_wgt_lane.v``  183/183 (100 %)   68/68 (100 %)     2019/2028 (99.6 %)
-total                  279/279 (100 %)   212/212 (100 %)   22091/22136 (99.8 %)
+total                  279/279 (100 %)   212/212 (100 %)   22101/22146 (99.8 %)
 =====================  ================  ================  =====================
 
 The data rules removed 17,328 toggle points on 442 nets, and the constant bits

@@ -75,7 +75,7 @@ the plan is in `doc/design_review.rst`.
 
 The test command is `make ci`. It runs lint, elab, test, mutants, formal and
 coverage one after another, for every block where a step covers them, in about
-15 minutes on eight cores. It needs
+23 minutes on eight cores. It needs
 Verilator, slang, Yosys and SymbiYosys, the simulator and synthesis tool, and
 the Debian packages `gcc-riscv64-unknown-elf` and `qemu-user`, which `.ci/run`
 installs. The tool flow, with the tool that runs each step and its version, is
@@ -124,7 +124,7 @@ response, on traces that make generates (`doc/workloads.rst`).
 | Layout | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | H = 7 (8 banks, 32 fakeram_512x8, 16 fakeregfile_32x46) with 54,842 cells after synthesis and 62,164 after layout plus 48 macros, in 52.4% of a 29,146 um2 core. 63,874 of 63,874 nets routed, 0 DRC violations, setup slack 167 ps (WC) and 634 ps (BC), hold slack 74 ps (WC) and 34 ps (BC) | `make pnr` |
 | Equivalence | routed netlist equal to the RTL | proved at H = 7, without the control rule of the checker (see known issues) | `make pnr` |
 | Gate level | one top-level test, with the control outputs known after reset | on the H = 7 netlist from unknown state, random_mix and reset_midtraffic pass, and the six control outputs are known in every cycle after reset (20,299 and 7,031 cycles) | `make pnr` |
-| Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,091 of 22,136), with every unit at 99.6% or more | `make coverage` |
+| Coverage | 90% of lines and branches | 100% of the lines (279) and branches (212) that Verilator instruments, and 99.8% of control-net toggles (22,101 of 22,146), with every unit at 99.6% or more | `make coverage` |
 | Mutants | 30 faults, at most two waived | 29 killed, 1 proved equivalent, 0 waived | `make mutants` |
 | Formal | the invariants at h = 3, n = 8 | whole block bounded at 13 cycles from reset, which reaches a full ring with a recovery and a full queue, for SR and SG after every recovery and each op taking effect once. Weight reads against a shadow table and saturation from any weight at 15 and 14 cycles, which reach the first read of a trained weight. The recovery winner select, the register counters with the wrap at 2^32 and the STATUS read data proved unbounded. Unit proofs as in `doc/verification.rst` | `make formal` |
 
