@@ -293,8 +293,8 @@ alone, and rows C3 to C8 are the faults found in it as first written.
        so a reset test with events in flight had to fail or break the
        specification.
      - serious
-     - Events of branches allocated before a reset are an error only once
-       the first branch after the reset is allocated.
+     - Events of branches live at a reset are an error only once the first
+       branch after the reset is allocated.
      - ``reset_held_events`` and the protocol checker
    * - C4
      - Tags 3, 4 and 5 live, and a squash-after of 3 with commits of 3 and 4

@@ -438,8 +438,8 @@ resolution or squash-after whose tag is not live and a commit slot with no live
 tag, and its behaviour in the other cases is undefined. Bound assertions in the testbench flag each of them.
 
 * A resolution or squash-after of a tag that is not live, other than one of a
-  branch allocated before a reset presented before the first branch after the
-  reset is allocated.
+  branch live at a reset presented before the first branch after the reset is
+  allocated.
 * A second resolution of one branch, or a resolution after its commit.
 * A commit whose tag is not the oldest live (slot 0) or the next (slot 1)
   while a tag is live for its slot, or a commit with slot 1 valid and slot 0
